@@ -1,0 +1,38 @@
+# Ouzel-PKA build and test entry points.
+
+SHELL      := /bin/bash
+BUILD      ?= build
+RTL_F      := rtl/ozp_pka.f
+TOP        := ozp_pka
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+JOBS       ?= $(shell nproc)
+
+.PHONY: all lint elab test help
+
+all: lint elab test
+
+help:
+	@echo "make lint    Verilator -Wall and slang on both builds (NUM_PE 8 and 2)"
+	@echo "make elab    Yosys reads the design, no latch, loop, undriven or multiply driven net"
+	@echo "make test    unit and top-level tests"
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) syn/lint_waivers.vlt -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GNUM_PE=2 syn/lint_waivers.vlt -f $(RTL_F)
+	$(SLANG) --top $(TOP) -f $(RTL_F) --error-limit=50
+	$(SLANG) --top $(TOP) -f $(RTL_F) -G NUM_PE=2 --error-limit=50
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# TESTS
+-include dv/array/array.mk
+-include dv/tb/tb.mk
+
+test: $(TEST_TARGETS)
+	@echo "all test targets ran: $(TEST_TARGETS)"

@@ -1,0 +1,525 @@
+=========================
+Ouzel-PKA architecture
+=========================
+
+Ouzel-PKA takes jobs from eight submission rings, loads their operands into one
+of four on-chip contexts, computes on a shared Montgomery array and an auxiliary
+ALU, and writes the result and a completion record back to memory. Everything
+runs on ``clk`` at 575 MHz on ASAP7 with one synchronous reset. What software
+and memory see is in the interface note. This note covers the units, the buses
+between them, the store map, the schedules and the budgets.
+
+The arithmetic follows two references. Word-level Montgomery multiplication,
+the domain conversions and folding reduction for moduli 2^k − c come from
+*Fast Modular Reduction for Large-Integer Multiplication* (section 3.2.1 for
+Montgomery, chapter IV for the quasi-Mersenne folding). The fixed-window
+exponentiation and the simultaneous two-base method come from *Computational
+Complexity Analyses of Modular Arithmetic for RSA Cryptosystem* (sections 2.4
+and 3.5).
+
+Units
+=====
+
+.. code-block:: text
+
+               s_axil                                   m_axi
+                 |                                        |
+            +----------+   job/done   +-----------+   +--------+
+            | ozp_regs |--------------| ring_mgr  |---|  dma   |
+            +----------+              +-----------+   +--------+
+                                        |   |  ld/st     |   |
+                               ctx pool |   +------+     |   | store port
+                            +-----------+-+   +----------+-+ |
+                            | fault_mgr   |---|  exp_seq   | |
+                            +-------------+   +------------+ |
+                              | scrub        |cmd     |op    |
+                       +-----------+  +-------------+ +---------+
+                       | opstore   |--| mont_array  | | aux_alu |
+                       +-----------+  +-------------+ +---------+
+                             ^  store ports (5)  |           |
+                             +-------------------+-----------+
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Registers
+     - ``ozp_regs``
+     - AXI4-Lite slave, register file, counters, interrupt
+   * - Rings
+     - ``ozp_ring_mgr``
+     - Ring selection, context allocation, descriptor fetch, completion write, abort and reset
+   * - DMA
+     - ``ozp_dma``
+     - AXI4 master, operand loads with byte reversal and realignment, result stores through a staging buffer, descriptor and completion transfers
+   * - Operand store
+     - ``ozp_opstore``
+     - Four contexts of two SECDED banks, five requester ports, per-bank arbitration, scrub
+   * - Montgomery array
+     - ``ozp_mont_array``
+     - Ring of ``NUM_PE`` processing elements, two chain slots, residue and range checks
+   * - Auxiliary ALU
+     - ``ozp_aux_alu``
+     - Checks, n', R mod N doublings, modular add and subtract, final subtraction, folding
+   * - Exponent sequencer
+     - ``ozp_exp_seq``
+     - Per-context job programs, chain issue, slot and ALU arbitration, argument checks
+   * - Fault manager
+     - ``ozp_fault_mgr``
+     - Context pool and scrub, watchdogs, detection collection, result release, retry
+
+All shared constants are in ``rtl/ozp_defs.vh``. The top level ``ozp_pka`` only
+instantiates and connects the units. RAMs sit behind ``ozp_ram_sp``.
+
+Numbers
+=======
+
+A word is 64 bits. Inside the block a number is a little-endian array of words
+held at consecutive store addresses, word 0 first. The modulus length is s words
+(1 to 64) and the Montgomery length is L = s + 1 words with R = 2^(64 L), so
+R ≥ 4N. Every Montgomery product takes inputs below 2N and returns a value below
+2N. Values in the store are kept at L words, the top word zero unless the value
+is 2^(64 s) or more.
+
+Buses between units
+===================
+
+Every request channel is valid/ready. A requester holds its payload stable from
+the cycle it raises valid until the handshake. Pulses last one cycle.
+
+Store port
+----------
+
+The operand store has five requester ports, indexed as in ``ozp_defs.vh``: DMA
+(0), sequencer (1), ALU (2), array slot 0 (3) and array slot 1 (4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (from requester)
+     - Width
+     - Meaning
+   * - ``sreq_valid`` / ``sreq_ready``
+     - out / in
+     - 1
+     - Request handshake
+   * - ``sreq_write``
+     - out
+     - 1
+     - 1 write, 0 read
+   * - ``sreq_addr``
+     - out
+     - 14
+     - {context[1:0], bank, word[10:0]}
+   * - ``sreq_wdata``
+     - out
+     - 64
+     - Write data
+   * - ``srsp_valid``
+     - in
+     - 1
+     - Read data valid, exactly ``OZP_STORE_LAT`` (3) cycles after the read's handshake
+   * - ``srsp_data``
+     - in
+     - 64
+     - Corrected read data
+   * - ``srsp_ded``
+     - in
+     - 1
+     - Double-bit error on this read (data not usable)
+
+A requester can issue one request per cycle. ``sreq_ready`` may depend on
+``sreq_valid`` of every port in the same cycle. Writes have no response and are
+complete at their handshake, so a read accepted in a later cycle returns the new
+data. Each bank grants one access per cycle, round robin over the five ports and
+the scrubber, so an access waits at most five cycles.
+
+Scrub of context *c* is started by a ``scrub_req[c]`` pulse and ends with a
+``scrub_done[c]`` pulse once every word of both banks holds zero with a valid
+code. Both banks are scrubbed in parallel (2,048 cycles at the least).
+``ded_ctx[c]`` pulses in the cycle a double-bit error is returned for a read of
+context *c* and ``ev_sec_cnt`` gives the number of corrected reads in the cycle.
+
+Descriptor and completion (rings to DMA)
+----------------------------------------
+
+* ``desc_req`` carries a 128-byte aligned address. ``desc_rsp_valid`` pulses
+  once the 8-beat burst has ended, with ``desc_rsp_data`` (descriptor byte *k* at
+  bits 8k+7:8k) and ``desc_rsp_err`` for an error response on any beat.
+* ``cpl_req`` carries a 16-byte aligned address and the 128-bit record (byte *k*
+  at bits 8k+7:8k). ``cpl_rsp_valid`` pulses with the write response,
+  ``cpl_rsp_err`` for an error.
+* One descriptor and one completion can be outstanding at a time.
+
+Operand load and result store (sequencer to DMA)
+------------------------------------------------
+
+* ``ld_req`` {ctx, haddr, bytes, dst, words}: read the big-endian string of
+  ``bytes`` bytes at ``haddr`` and write it as ``words`` store words from ``dst``
+  upward, the words above the string zero. ``bytes`` ≤ 8 ``words``.
+  ``ld_rsp_valid`` pulses once every AXI response of the load has arrived and
+  every store write has been accepted, with ``ld_rsp_err`` for any SLVERR or
+  DECERR. The DMA accepts further loads while earlier ones are in flight and
+  answers them in order.
+* ``st_req`` {ctx, src, words, haddr, bytes}: read ``words`` store words from
+  ``src`` into the staging buffer. If any read has ``srsp_ded`` the store ends
+  with status ECC and nothing is written. Otherwise the low ``bytes`` bytes of the
+  value are written big-endian at ``haddr``. ``st_rsp_valid`` pulses after the
+  last write response with ``st_rsp_status`` (OK, BUS, ECC, DROP).
+* ``st_released[c]`` pulses when the first AW of a store of context *c* is
+  issued. If ``ctx_drop[c]`` is high at the moment the first AW would be issued,
+  nothing is written and the status is DROP. Once the first AW is out, every beat
+  of the store is written.
+* ``ctx_drop[c]`` also discards the store writes of any load of context *c*
+  still in flight. Its responses are still consumed and ``ld_rsp`` still given.
+* ``ctx_busy[c]`` is high while the DMA holds any load or store of context *c*
+  that has not been answered. ``ctx_burst[c]`` pulses for every AR or AW issued for
+  context *c*. ``dma_idle`` is high when no command is held and no AXI
+  transaction is outstanding.
+* The staging buffer is zeroed after every store.
+
+ALU operations (sequencer to ALU)
+---------------------------------
+
+``alu_req`` {op, ctx, len, arg, x, y, m, dst} is accepted when the ALU is idle.
+``alu_rsp_valid`` pulses when the operation has ended and its store writes have
+been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det`` (residue check of the
+result failed). Every operation takes a time that depends only on ``op``,
+``len`` and ``arg``, apart from store arbitration. The working buffer is zeroed
+before the next operation is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Result
+     - Flags
+   * - CHECK
+     - none. X is ``len`` words. Bits of word len−1 at and above ``arg`` are ignored (``arg`` = 0 ignores none).
+     - ZERO (X = 0), ODD (bit 0), TOPNZ (word len−1 nonzero), SMALL (X < 3)
+   * - CMP
+     - none. X and M are ``len`` words.
+     - LT (X < M)
+   * - NPRIME
+     - dst[0] = −M[0]^−1 mod 2^64 (M odd)
+     - 
+   * - RDBL
+     - dst[0..len−1] = 2^(64(len−2) + arg) mod M. M has ``len`` words with word len−1 zero and word len−2 nonzero.
+     - 
+   * - FINSUB
+     - dst = X − M if X ≥ M, else X. X < 2M. ``len`` words.
+     - 
+   * - MODADD, MODSUB
+     - dst = X ± Y mod M, X and Y below M
+     - 
+   * - COPY
+     - dst = X
+     - 
+   * - FOLD
+     - dst = X mod' M for M = 2^k − c: X has 2 ``len`` words, dst is below 2M
+     - 
+
+Array chain slots (sequencer to array)
+--------------------------------------
+
+The array has two slots. A slot runs one chain, a sequence of products of one
+context on one modulus. Each slot has a command channel (``cmd_valid``,
+``cmd_ready``, ``cmd_data``, ``OZP_ACMD_W`` bits per slot) with a queue of at
+least two commands, so the next product's stage loads overlap the current
+product.
+
+* START {ctx, mod_addr, np_addr, len} is accepted only while ``slot_free`` is
+  high. The slot loads the modulus (``len`` words) and n' and drops
+  ``slot_free``.
+* PRODUCT {a_src, a_addr, b_src, b_addr, dst_en, dst_addr, plain, last, fence}
+  computes T = A·B·R^−1 (Montgomery, R = 2^(64 len)) or T = A·B (plain, 2 ``len``
+  words, quotients forced to zero).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - A operand
+     - B operand
+   * - STORE / STAGE
+     - ``len`` words loaded from ``a_addr`` into the A stage
+     - ``len`` words loaded from ``b_addr`` into the B stage
+   * - KEEP
+     - the A operand of the previous product
+     - 
+   * - RESULT / PREV
+     - the previous product's result
+     - the previous product's result, streamed without a drain
+   * - ONE
+     - the value 1
+     - the value 1
+
+* With ``dst_en`` the result is also written to the store from ``dst_addr``.
+* With ``fence`` the product's stage loads wait until every earlier product of
+  the chain has written its result. The sequencer sets it wherever a stage reads
+  what the chain wrote, at a point fixed by the schedule.
+* ``chain_done`` pulses when the product marked ``last`` has written its
+  result. The slot then zeroes its buffers and raises ``slot_free``.
+* ``flush`` ends the slot's chain at once. Queued commands are dropped, the
+  slot's rows are cleared from the processing elements and the wrap FIFO by slot
+  tag within 4 L + 2 ``NUM_PE`` + 16 cycles, the buffers are zeroed, and
+  ``slot_free`` rises. A flushed chain gives no ``chain_done``.
+* ``det_valid`` and ``det_code`` report a residue, range or length detection of
+  the slot's current product. ``slot_ctx`` names the owning context.
+* ``busy_count`` counts processing-element cycles that process a column.
+
+Jobs (rings to sequencer)
+-------------------------
+
+* ``job`` {ctx, desc} hands a fetched descriptor and its allocated context to
+  the sequencer.
+* ``done`` {ctx, status, retried} returns the job's end. The ring manager then
+  writes the completion record and releases the context.
+
+Fault manager
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``ctx_clean[c]``
+     - fault manager
+     - Context free and scrubbed
+   * - ``ctx_alloc``, ``ctx_alloc_id``
+     - rings
+     - Take a clean context
+   * - ``ctx_release``, ``ctx_release_id``
+     - rings
+     - Job over and completion handled, scrub the context
+   * - ``ctx_abort[c]``
+     - rings
+     - End the context's job with ABORTED (abort and ring reset)
+   * - ``wd_start``, ``wd_start_ctx``, ``wd_bound``
+     - sequencer
+     - Job start with its watchdog bound
+   * - ``wd_count_en[c]``
+     - sequencer
+     - Context has work outstanding and is not waiting for a slot or ALU grant
+   * - ``fm_stop[c]``
+     - fault manager
+     - Stop issuing work and drain
+   * - ``seq_drained[c]``
+     - sequencer
+     - Nothing of the context outstanding in the DMA, ALU or array
+   * - ``fm_end[c]``, ``fm_end_status``
+     - fault manager
+     - End the job with this status (8 bits per context)
+   * - ``rel_req[c]`` / ``rel_grant[c]``
+     - sequencer / fault manager
+     - Ask to release the result, granted when the context is not stopped
+   * - ``ctx_drop[c]``
+     - fault manager
+     - Stopped before release, DMA drops the context's data
+   * - ``det_verify[c]``
+     - sequencer
+     - CRT verification mismatch
+
+On a detection, abort or ring reset the fault manager raises ``fm_stop``. The
+sequencer issues nothing more for that context, flushes its slot, and raises
+``seq_drained`` once its ALU operation has answered, its slot is free and
+``ctx_busy`` is low. The fault manager then either restarts the job (retry) or
+pulses ``fm_end`` with the status, and the sequencer returns ``done``.
+Detections after ``st_released`` are not acted on. ``ded_ctx`` counts as a
+detection only for a context in a job.
+
+After a reset every context is dirty. The fault manager scrubs all four and
+raises ``init_done`` when they are clean. The ring manager allocates only clean
+contexts.
+
+Operand store
+=============
+
+Each context owns two banks of 2,048 words. A word is 72 bits (64 data and an
+8-bit Hsiao SECDED code). A bank is two 2,048 × 39 single-port macros side by side
+through ``ozp_ram_sp``. Reads are registered at the macro output and again after
+decode, hence the three-cycle latency.
+
+Region map
+----------
+
+Word offsets are the same in both banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Region
+     - MODEXP and MODMUL, bank 0
+     - Bank 1
+   * - 0x000
+     - TABLE
+     - entries 0 to 15, entry *i* at *i* L
+     - entries 16 to 31 (MODEXP), entry *i* at (*i* − 16) L
+   * - 0x420
+     - NPRIME
+     - n' of N
+     - 
+   * - 0x480
+     - MOD
+     - N
+     - 
+   * - 0x500
+     - EXP
+     - X
+     - Y
+   * - 0x580
+     - RSQ
+     - R² mod N
+     - 
+   * - 0x600
+     - BASE
+     - A
+     - B
+   * - 0x680
+     - TMP0
+     - R·2^t mod N for the R² chain
+     - 
+   * - 0x700
+     - TMP1
+     - Result before the final subtraction
+     - 
+   * - 0x780
+     - TMP2
+     - Result
+     - 
+
+For CRT, bank 0 holds the p half and bank 1 the q half (prime in MOD, dp or dq
+in EXP, R² in RSQ, c reduced in BASE, each table of up to 32 entries of L_p or
+L_q ≤ 33 words at 0x000). N, e, c and the verification table use TMP regions
+and are fixed with the CRT program.
+
+Montgomery array
+================
+
+The array is a ring of ``NUM_PE`` processing elements. Each computes one row of
+word-level CIOS multiplication, T = (T + a_i·B + q_i·N) / 2^64, one column per
+cycle. Rows of a product go to successive elements, and row i+1 starts in the
+next element as soon as row i has produced its lowest output word. T, B and N
+words travel with the row. The last element's output returns to element 0
+through a wrap FIFO sized for two rows of the largest product.
+
+* Each element has two 64 × 64 multipliers (a_i·b_j and q_i·n_j), each sixteen
+  pipelined 16 × 16 tiles with carry-save accumulation, a quotient multiplier
+  (low half, ten tiles) for q_i = (t_0 + a_i·b_0)·n' mod 2^64, and one 64-bit
+  carry-propagate adder.
+* The row-to-row skew D is 4 cycles: tiles for t_0·n', compress and add to
+  q_i, tiles for q_i·n_0 and q_i·n_1 on both multipliers, compress and add to
+  the next lowest word. The a_i·b_j products do not depend on q and are computed
+  ahead.
+* One chain alone advances one row every max(D, L/8) cycles for eight
+  elements. Two chains interleave row by row and fill the elements when
+  8 D ≤ L_0 + L_1.
+* Each slot has a modulus buffer, a result buffer of 130 words, double-buffered
+  A and B stages, and n'.
+* Residue check: per product the slot accumulates residues mod 2^16 − 1 of A, B,
+  N, Q = Σ q_i and T. Because R ≡ 1 there, A·B + Q·N ≡ T must hold (A·B ≡ T for
+  plain products). The residues of A, B and N are taken where those values are
+  loaded or produced, never from the buffers that feed the multipliers.
+* Range check: each Montgomery result is compared with 2N as it streams out.
+* Length check: a second row counter per slot is compared with L when a product
+  ends, so a product that ends a row early is a detection.
+
+Schedules
+=========
+
+Let L = s + 1, w the window, n_X = X_BITS and W_X = ceil(n_X / w).
+
+MODEXP
+------
+
+1. Load N (L words), A (L words), X (ceil(n_X / 64) words) and, with R2N, R²
+   (L words).
+2. Checks: CHECK N (len s), CHECK X (len ceil(n_X / 64), arg n_X mod 64),
+   CMP A < N (len L), NPRIME.
+3. Without R2N: RDBL into TMP0 with arg 128 + t, where t is the odd part of L
+   and L = t·2^v. The chain then starts with m = 6 + v squarings,
+   M(TMP0, TMP0) first and the last written to RSQ. Each squaring doubles the
+   exponent of 2 above R, and t·2^m = 64 L.
+4. Table: T1 = M(R², A), T0 = M(R², 1) (A kept), T2 = M(T1, T1) (both from
+   stages, fenced), Ti = M(T1, Ti−1) (A kept, B chained) up to T[2^w − 1].
+   All are written to the table.
+5. Exponent, top window first: the first product takes T[x_top] from both
+   stages (fenced). Then per window w squarings (A = RESULT, B = PREV) and one
+   multiply M(T[x_j], acc) (A from the store). With W_X = 1 the conversion takes
+   T[x_top] from the B stage.
+6. Conversion M(1, acc) into TMP1, FINSUB into TMP2, result store.
+
+Window bits at or above n_X read as zero. Every step depends only on the sizes,
+so the products are P = 2^w + (W_X − 1)(w + 1) + 1, plus m without R2N.
+
+MODMUL
+------
+
+M(A, B) with B from the stage, then M(R², PREV) into TMP1, FINSUB, result
+store. P = 2, plus m without R2N.
+
+Watchdog bound
+--------------
+
+The sequencer gives the fault manager this bound at the job's start. It counts
+every product as if each of its L rows shared the array with a 65-word row of
+the other slot, serialised on one element:
+
+  bound = P·L·(L + 73) + A_n·8(L + 8) + D_n·8(L + 8) + 512 + 4 W_io + 4096
+
+where A_n is the number of ALU operations other than RDBL, D_n = arg + 1 of the
+RDBL (0 with R² supplied) and W_io the words loaded and stored. The fault manager
+adds WD_ALLOW for every AXI burst of the job. The count runs only while the
+context has work outstanding and is not waiting for a slot or ALU grant.
+
+Budgets
+=======
+
+At 575 MHz a stage holds one 16 × 16 tile (1.5 ns) or one 64-bit add (1.1 ns).
+SRAM outputs and ECC decode are registered.
+
+A product of L words is 2 L² word multiplies, or L²/8 array cycles with sixteen
+multipliers busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Products
+     - Array time
+     - Other
+     - Target
+   * - RSA-2048 CRT, w = 5, R² supplied
+     - 2 × 1,258 at L = 17
+     - 1,258 pairs × 72.25 = 90,900
+     - verification 3,800, Garner, loads and stores 1,700
+     - 100,000
+   * - RSA-4096 CRT, w = 5, R² supplied
+     - 2 × 2,488 at L = 33
+     - 2,488 pairs × 272.25 = 677,400
+     - verification 14,800, rest 3,000
+     - 700,000
+
+Both CRT targets hold only with D ≤ 4 and no bubble between rows, products or
+chains. Jobs with R² absent are expected to miss by about 2.5 % (2,048) and
+1.5 % (4,096).
+
+Recovery
+========
+
+* On any detection, abort or ring reset the fault manager stops the context and
+  waits until its AXI transactions have answered and its rows have left the
+  array. Late read data is dropped.
+* Failures are counted per attempt. A first failed attempt restarts the job
+  from the operands in the store (or with a new load if the load had not
+  finished) and marks the completion RETRIED. A second ends the job with the
+  status of that attempt's first detection, writes no result, and scrubs the
+  context.
+* Once the result is released and its first burst issued, detections are not
+  acted on and every issued burst finishes.

@@ -1,0 +1,643 @@
+==========================
+Ouzel-PKA interface
+==========================
+
+Ouzel-PKA (``ozp_pka``) takes public-key jobs from eight submission rings in host
+memory, computes them, writes each result and a completion record back to memory,
+and raises an interrupt. Software sees the block through an AXI4-Lite register
+slave, the memory it shares with the block through an AXI4 master, and one
+interrupt line. This note gives everything seen at those ports. The shared
+definitions in ``rtl/ozp_defs.vh`` and the register header
+``sw/ozp_pka_regs.h`` carry the same numbers.
+
+Ports
+=====
+
+There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
+The block has one parameter, ``NUM_PE`` (processing elements of the Montgomery
+array, 8 in the product and 2 in the layout build). It changes speed only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 575 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``
+     - 
+     - 
+     - AXI4-Lite write channels, 12-bit address, 32-bit data, ``wstrb`` 4 bits, ``awprot`` ignored
+   * - ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite read channels, ``arprot`` ignored
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write channels, 64-bit address, 128-bit data, 4-bit ID
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 read channels
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high
+
+Reset
+=====
+
+While ``rst_n`` is low, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
+``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and
+``irq`` is low. No transfer is accepted on any port while the block is in
+reset. ``rst_n`` is also the reset of both AXI interfaces, so the interconnect
+ports attached to them must be reset with the block.
+
+There is one clock domain, so a reset always resets the whole block. Every
+register returns to its reset value, every ring pointer returns to zero, and
+every job in flight is lost without a completion record.
+
+The operand store keeps its contents through a reset. After ``rst_n`` rises the
+block therefore scrubs all four contexts before it fetches any descriptor
+(``STATUS.INIT_DONE`` is 0 until then, about 2,100 cycles). Registers can be
+read and written from the first cycle after reset.
+
+Software that resets the block while the rest of the system runs first clears
+``CTRL.ENABLE`` and waits until ``STATUS.IDLE`` is 1, which holds when no job is
+in flight and no AXI transaction is outstanding.
+
+Registers
+=========
+
+Registers are 32 bits wide at 4-byte aligned offsets. Writes honour
+``wstrb`` byte by byte. Reads of an unmapped offset return 0, writes to an
+unmapped offset or to a read-only field are ignored, and every response is OKAY.
+The AW and W channels are accepted independently and in any order, and the B
+response follows once both have arrived. A read and a write in flight together
+are independent, and a read of a register in the cycle it is written returns
+the old value.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4F5A5031
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - see fields
+     - [7:0] rings (8), [15:8] contexts (4), [23:16] processing elements (``NUM_PE``), [31:24] 0
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE. While 0 no descriptor is fetched. Jobs in flight run to completion.
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] IDLE, [1] INIT_DONE
+   * - 0x010
+     - INT_STATUS
+     - W1C
+     - 0
+     - [7:0] COMP per ring, [15:8] ERR per ring, [16] FAULT
+   * - 0x014
+     - INT_ENABLE
+     - RW
+     - 0
+     - [16] FAULT_IE. Other bits read 0.
+   * - 0x018
+     - WD_ALLOW
+     - RW
+     - 256
+     - Watchdog allowance in cycles per AXI burst of a job
+   * - 0x020
+     - CYCLE_LO
+     - RO
+     - 0
+     - Free-running cycle counter, bits 31:0. Reading it latches bits 63:32 for CYCLE_HI.
+   * - 0x024
+     - CYCLE_HI
+     - RO
+     - 0
+     - Bits 63:32 latched by the last CYCLE_LO read
+   * - 0x028
+     - BUSY_LO
+     - RO
+     - 0
+     - Array busy count (processing-element cycles that process a column), bits 31:0. Reading it latches BUSY_HI.
+   * - 0x02C
+     - BUSY_HI
+     - RO
+     - 0
+     - Bits 63:32 latched by the last BUSY_LO read
+   * - 0x030
+     - CNT_ECC_COR
+     - RO
+     - 0
+     - Corrected single-bit errors
+   * - 0x034
+     - CNT_ECC_UNC
+     - RO
+     - 0
+     - Uncorrectable double-bit errors
+   * - 0x038
+     - CNT_RESIDUE
+     - RO
+     - 0
+     - Residue check failures
+   * - 0x03C
+     - CNT_RANGE
+     - RO
+     - 0
+     - Range check failures
+   * - 0x040
+     - CNT_VERIFY
+     - RO
+     - 0
+     - CRT verification failures
+   * - 0x044
+     - CNT_WDOG
+     - RO
+     - 0
+     - Watchdog expiries
+   * - 0x048
+     - CNT_RETRY
+     - RO
+     - 0
+     - Jobs retried
+
+The fault counters saturate at 0xFFFFFFFF. The two 64-bit counters count every
+cycle out of reset.
+
+``irq`` is high when any INT_STATUS bit is set whose enable is set. The COMP and
+ERR bits of ring *r* are enabled by that ring's ``CTRL.IE``, and FAULT by
+``INT_ENABLE.FAULT_IE``. A W1C write and a new event on the same bit in the same
+cycle leave the bit set.
+
+Ring registers
+--------------
+
+Ring *r* (0 to 7) has its registers at 0x100 + 0x40 *r*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - SQ_BASE_LO
+     - RW
+     - 0
+     - Submission ring base, bits 31:7 (bits 6:0 read 0)
+   * - +0x04
+     - SQ_BASE_HI
+     - RW
+     - 0
+     - Submission ring base, bits 63:32
+   * - +0x08
+     - CQ_BASE_LO
+     - RW
+     - 0
+     - Completion ring base, bits 31:4 (bits 3:0 read 0)
+   * - +0x0C
+     - CQ_BASE_HI
+     - RW
+     - 0
+     - Completion ring base, bits 63:32
+   * - +0x10
+     - SIZE
+     - RW
+     - 0x0101
+     - [3:0] SQ_LOG2, [11:8] CQ_LOG2. Entries are 2^LOG2, LOG2 from 1 to 12. A written value outside 1..12 is replaced by the nearest limit.
+   * - +0x14
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] HIGH (priority class), [2] IE (interrupt enable)
+   * - +0x18
+     - CMD
+     - WO
+     - 
+     - [0] ABORT, [1] RESET. Reads 0.
+   * - +0x1C
+     - STATUS
+     - RO
+     - 0
+     - [0] BUSY (job in flight), [1] HALTED, [2] RESET_DONE
+   * - +0x20
+     - SQ_TAIL
+     - RW
+     - 0
+     - [11:0] next entry software will write
+   * - +0x24
+     - SQ_HEAD
+     - RO
+     - 0
+     - [11:0] next entry the engine will fetch
+   * - +0x28
+     - CQ_HEAD
+     - RW
+     - 0
+     - [11:0] next entry software will read
+   * - +0x2C
+     - CQ_TAIL
+     - RO
+     - 0
+     - [11:0] next entry the engine will write
+
+SQ_BASE, CQ_BASE and SIZE can be written only while the ring's ``CTRL.ENABLE``
+is 0 and ``STATUS.BUSY`` is 0. Writes at other times are ignored. Pointer
+registers hold indices modulo the ring size, and bits above SQ_LOG2 (or CQ_LOG2)
+are written as 0.
+
+Rings
+=====
+
+Each ring has a submission ring of 128-byte descriptors and a completion ring of
+16-byte records in host memory. Entry *i* of the submission ring is at
+SQ_BASE + 128 *i* and entry *i* of the completion ring at CQ_BASE + 16 *i*.
+
+* The submission ring is empty when SQ_HEAD equals SQ_TAIL. Software keeps at
+  most 2^SQ_LOG2 − 1 entries pending.
+* The completion ring has room when (CQ_TAIL + 1) mod 2^CQ_LOG2 differs from
+  CQ_HEAD.
+* A ring is eligible when the global ENABLE, the ring's ENABLE and
+  ``STATUS.INIT_DONE`` are set, it is not halted, it is not empty, it has no job in
+  flight, and its completion ring has room. A full completion ring holds only
+  its own ring.
+* When a context is free and scrubbed, the engine picks an eligible ring, high
+  class before low class, with round robin inside each class, and fetches the
+  descriptor at SQ_HEAD. SQ_HEAD advances by one when the descriptor's read has
+  completed.
+* At most one job per ring is in flight, so completions within a ring are in
+  submission order. Across rings the order is free.
+* The result is written before the completion record. The completion record is
+  written after the result's last write response. CQ_TAIL advances after the
+  completion's write response, and the ring's COMP bit is set in the same cycle.
+
+Software writes SQ_TAIL and CQ_HEAD and the engine writes SQ_HEAD and CQ_TAIL,
+so a doorbell and the engine's own update never meet on one register. A SQ_TAIL
+write is seen by the ring selection from the next cycle.
+
+Abort and reset of one ring
+---------------------------
+
+``CMD.ABORT`` stops fetching on the ring, clears its ``CTRL.ENABLE``, and ends the
+ring's job in flight at the next safe point with status ABORTED. The completion
+record is written and the context is scrubbed. An abort that arrives after the
+job's result write has begun takes effect after the job has completed with its
+own status, and only disables the ring.
+
+``CMD.RESET`` does the same, except that the job in flight gets no completion
+record. Once that job has ended and its context is released, the ring's pointers
+and STATUS.HALTED return to 0 and STATUS.RESET_DONE is set. RESET_DONE clears on
+the next CMD write to the ring.
+
+A bus error on a descriptor read completes that slot with BUS_ERROR. A bus
+error on a completion write halts the ring (STATUS.HALTED), sets its ERR bit,
+and does not advance CQ_TAIL. A halted ring fetches nothing until CMD.RESET.
+
+Descriptor
+==========
+
+A descriptor is 128 bytes. Multi-byte fields are little-endian. Unused pointers
+and size fields are ignored, and reserved fields must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0
+     - OPCODE
+     - 1 MODEXP, 2 CRT, 3 MULTIEXP, 4 MODMUL
+   * - 1
+     - FLAGS
+     - [0] FOLD, [1] R2N, [2] R2P, [3] R2Q (R² supplied), [7:4] reserved
+   * - 2
+     - WINDOW
+     - Window width w, 1 to 5
+   * - 3
+     - reserved
+     - 
+   * - 4
+     - TAG
+     - 32 bits, returned in the completion record
+   * - 8
+     - N_WORDS
+     - 16 bits, s = modulus length in 64-bit words
+   * - 10
+     - P_WORDS
+     - 16 bits, CRT prime p in words
+   * - 12
+     - Q_WORDS
+     - 16 bits, CRT prime q in words
+   * - 14
+     - reserved
+     - 16 bits
+   * - 16
+     - X_BITS
+     - 16 bits, length of X in bits
+   * - 18
+     - Y_BITS
+     - 16 bits, length of Y in bits (MULTIEXP)
+   * - 20
+     - E_BITS
+     - 16 bits, length of e in bits (CRT)
+   * - 22
+     - reserved
+     - 16 bits
+   * - 24
+     - PTR_RESULT
+     - 64-bit address of the result
+   * - 32
+     - PTR_N
+     - Modulus N
+   * - 40
+     - PTR_A
+     - Base A (c for CRT)
+   * - 48
+     - PTR_B
+     - Base B (MULTIEXP, MODMUL)
+   * - 56
+     - PTR_X
+     - Exponent X (dp for CRT)
+   * - 64
+     - PTR_Y
+     - Exponent Y (dq for CRT)
+   * - 72
+     - PTR_P
+     - Prime p
+   * - 80
+     - PTR_Q
+     - Prime q
+   * - 88
+     - PTR_QINV
+     - q^−1 mod p
+   * - 96
+     - PTR_E
+     - Public exponent e
+   * - 104
+     - PTR_R2N
+     - R² mod N with R = 2^(64(s+1)), used when FLAGS.R2N is set
+   * - 112
+     - PTR_R2P
+     - R² mod p with R = 2^(64(P_WORDS+1)), used when FLAGS.R2P is set
+   * - 120
+     - PTR_R2Q
+     - R² mod q with R = 2^(64(Q_WORDS+1)), used when FLAGS.R2Q is set
+
+Operands and results
+--------------------
+
+Every operand and the result are big-endian byte strings at any byte address.
+The byte at the lowest address is the most significant. Their lengths follow
+from the size fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bytes
+   * - N, A, B, c, R² mod N, result
+     - 8 s
+   * - X, Y, e
+     - ceil(X_BITS / 8), ceil(Y_BITS / 8), ceil(E_BITS / 8)
+   * - p, dp, qinv, R² mod p
+     - 8 P_WORDS
+   * - q, dq, R² mod q
+     - 8 Q_WORDS
+
+An exponent string may hold bits above its stated length. They are ignored.
+The result is written only when the job completes with OK, and then exactly its
+8 s bytes are written. Nothing else in memory is written except the completion
+record.
+
+Jobs
+====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Result
+     - Operands read
+   * - MODEXP
+     - A^X mod N
+     - N, A, X, R² mod N if R2N
+   * - CRT
+     - c^d mod N, computed from p, q, dp, dq, qinv and verified as s^e mod N = c
+     - p, q, dp, dq, qinv, N, e, c, and each R² whose flag is set
+   * - MULTIEXP
+     - A^X · B^Y mod N
+     - N, A, B, X, Y, R² mod N if R2N
+   * - MODMUL
+     - A · B mod N
+     - N, A, B, R² mod N if R2N
+
+A result is fully reduced (below N). Jobs of equal opcode, sizes, window and
+flags take the same number of cycles whatever the values of their operands,
+unless they complete with an error. MULTIEXP accepts w = 3 to 5 and runs them on
+the w = 2 joint table, because a joint table for larger w does not fit the
+32-entry table of a context. The result is the same.
+
+The FOLD flag computes with folding reduction for N = 2^k − c, where k is the
+bit length of N and c is below 2^32. It is accepted with MODEXP, MULTIEXP and
+MODMUL. The result is the same as without FOLD.
+
+When an R² flag is clear the engine computes that value itself. The supplied
+value must be correct. A wrong supplied R² gives a wrong result or, for CRT, a
+verification fault.
+
+Argument checks
+---------------
+
+The checks run in the order below and the first that fails gives the status.
+Checks 1 and 2 use the descriptor alone, before any operand is read. Checks 3 to
+8 run on the loaded operands, all of them every time, so they take the same time
+whatever the values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Status
+     - Condition
+   * - 1
+     - BAD_OPCODE
+     - OPCODE not 1 to 4, a reserved FLAGS bit set, FOLD with CRT, or a reserved byte or field nonzero
+   * - 2
+     - BAD_SIZE
+     - WINDOW not 1 to 5, or a size field used by the opcode out of range (below)
+   * - 3
+     - BUS_ERROR
+     - SLVERR or DECERR on any operand read
+   * - 4
+     - BAD_SIZE
+     - The top word of N (or p, q) is zero, or N (or p, q) is below 3
+   * - 5
+     - EVEN_MODULUS
+     - N, p or q even
+   * - 6
+     - ZERO_EXPONENT
+     - X, Y, dp, dq or e equal to zero
+   * - 7
+     - BASE_RANGE
+     - A, B or c not below N
+   * - 8
+     - FOLD_FORM
+     - FOLD set and 2^k − N ≥ 2^32
+
+Size ranges used by check 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Fields and ranges
+   * - MODEXP
+     - N_WORDS 1 to 64, X_BITS 1 to 4096
+   * - MULTIEXP
+     - N_WORDS 1 to 64, X_BITS and Y_BITS 1 to 4096
+   * - MODMUL
+     - N_WORDS 1 to 64
+   * - CRT
+     - P_WORDS and Q_WORDS 1 to 32, N_WORDS equal to P_WORDS + Q_WORDS or one less, E_BITS 1 to 4096
+
+Status codes
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Result written
+   * - 1
+     - BAD_OPCODE
+     - Argument check 1
+   * - 2
+     - BAD_SIZE
+     - Argument check 2 or 4
+   * - 3
+     - EVEN_MODULUS
+     - Argument check 5
+   * - 4
+     - ZERO_EXPONENT
+     - Argument check 6
+   * - 5
+     - BASE_RANGE
+     - Argument check 7
+   * - 6
+     - FOLD_FORM
+     - Argument check 8
+   * - 7
+     - BUS_ERROR
+     - SLVERR or DECERR on a descriptor, operand or result access of the job
+   * - 8
+     - FAULT_RESIDUE
+     - Residue check failed in both attempts
+   * - 9
+     - FAULT_RANGE
+     - Range check failed in both attempts
+   * - 10
+     - FAULT_VERIFY
+     - CRT verification failed in both attempts
+   * - 11
+     - FAULT_ECC
+     - Uncorrectable operand-store error in both attempts
+   * - 12
+     - FAULT_WATCHDOG
+     - Watchdog expired in both attempts
+   * - 13
+     - ABORTED
+     - Ended by CMD.ABORT
+
+A fault status names the first detection of the failing attempt. A bus error on
+an operand read is reported only after every outstanding response of the job
+has arrived.
+
+Completion record
+=================
+
+A completion record is 16 bytes, little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0
+     - TAG
+     - 32 bits, copied from the descriptor (0 when the descriptor read failed)
+   * - 4
+     - INDEX
+     - 16 bits, the submission ring index of the descriptor
+   * - 6
+     - STATUS
+     - 8 bits, status code
+   * - 7
+     - FLAGS
+     - [0] RETRIED, other bits 0
+   * - 8
+     - CYCLES
+     - 32 bits, saturating
+   * - 12
+     - reserved
+     - 0
+
+CYCLES counts from the cycle in which the descriptor's read is handed to the
+memory master to the cycle in which the completion record is handed to it. It
+is at most the number of cycles from the descriptor's AR handshake to the
+completion's AW handshake, and at least that number minus 32.
+
+Memory master
+=============
+
+* Every burst is INCR with AxSIZE = 4 (16 bytes), AxLEN at most 15, and never
+  crosses a 4 KB boundary. AxID is 0, AxLOCK 0, AxCACHE 0b0010, AxPROT 0b000 and
+  AxQOS 0.
+* Read and write responses are therefore returned in order. The block accepts
+  any number of cycles of backpressure on every channel and holds every
+  VALID-qualified payload stable until its handshake.
+* Descriptor reads are one 8-beat burst at a 128-byte aligned address.
+  Completion writes are one beat with all 16 strobes set.
+* An operand read covers the 16-byte beats that hold its bytes. Several read
+  bursts can be in flight.
+* A result write covers the beats that hold its bytes, with WSTRB set for
+  exactly those bytes. W beats never precede their AW.
+* SLVERR and DECERR are handled alike. A read error on a descriptor completes
+  that slot with BUS_ERROR. A read error on an operand ends the job with
+  BUS_ERROR once every outstanding response of the job has arrived. A write
+  error on a result ends the job with BUS_ERROR after every issued beat.

@@ -1,0 +1,2 @@
+rtl/ozp_fifo.v
+rtl/ozp_rr_arb.v
