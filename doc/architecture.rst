@@ -337,6 +337,21 @@ After a reset every context is dirty. The fault manager scrubs all four and
 raises ``init_done`` when they are clean. The ring manager allocates only clean
 contexts.
 
+Arbitration
+===========
+
+The priority class of a ring applies only when a ring is picked for a free
+context. Every shared resource after that is granted round robin over the
+contexts in flight, whatever their class: the two array slots (a context holds
+one slot for its whole chain), the ALU request channel, the DMA load and store
+channel, and the done channel. A context therefore waits for a slot at most
+for the chains of the other three contexts, which bounds its grant wait.
+
+Each bank of the operand store grants round robin over its five ports and the
+scrubber. The DMA serves descriptor reads, loads, stores and completion writes
+in an order of its own choosing, so the order between two contexts' transfers
+is free.
+
 Operand store
 =============
 

@@ -618,9 +618,11 @@ A completion record is 16 bytes, little-endian.
      - 0
 
 CYCLES counts from the cycle in which the descriptor's read is handed to the
-memory master to the cycle in which the completion record is handed to it. It
-is at most the number of cycles from the descriptor's AR handshake to the
-completion's AW handshake, and at least that number minus 32.
+block's memory master to the cycle in which the completion record is handed to
+it. Measured at the ports, it differs from the number of cycles between the
+descriptor's AR handshake and the completion's AW handshake by at most 32, as
+long as neither channel is held off by the memory for more than 16 cycles at a
+time.
 
 Memory master
 =============

@@ -1,0 +1,98 @@
+==============
+Design review
+==============
+
+The architecture was reviewed before any RTL by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan added five more cases.
+Each row gives the failing case, how bad it was, what changed, and the test or
+run that covers it. "Not yet written" means the covering test belongs to work
+that has not landed.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 2,048-bit job sharing the array with a 4,096-bit job runs about three times its schedule, so a watchdog sized from its own schedule expires on a healthy job. Grant waits were also uncounted and unbounded.
+     - high
+     - The watchdog bound charges every row with a 65-word partner row. Grant waits are not counted, and the grant bound is proved separately.
+     - not yet written (top-level test of a 4,096-bit and a 256-bit job together; formal grant bound)
+   * - Two FOLD chains hold both slots and wait on folds queued behind a third context's R² request, which waits for a slot.
+     - high
+     - No ALU operation waits for the array. The R² squarings, entry 0 and Garner products are chain products of the owning context.
+     - not yet written (two FOLD jobs and an R²-absent job on three rings)
+   * - After the table build the first squaring took B from the last table entry instead of T[x_top], so A^5 came out as A^13 with status OK.
+     - medium
+     - A product whose B is not the previous result takes it from the B stage, and the first exponent product is fenced.
+     - top-level MODEXP tests whose top window differs from the last table entry, every w
+   * - A MULTIEXP with w = 3 was rejected with BAD_SIZE.
+     - medium
+     - MULTIEXP accepts w = 1 to 5 and runs w above 2 on the w = 2 joint table.
+     - not yet written (MULTIEXP at every w)
+   * - CRT with R² absent was budgeted at 99,400 cycles, and entry 0 was unbudgeted ALU work.
+     - high
+     - Entry 0 is M(R², 1) on the array. Targets are measured with R² supplied, and the R²-absent figures are printed beside them.
+     - not yet written (CRT target tests)
+   * - An expiry or SLVERR during a load restarted or scrubbed the context while bursts were in flight, so late beats landed after the scrub.
+     - high
+     - A context waits for every AXI response of its own before a restart, end or scrub, and late data is dropped.
+     - top-level SLVERR and DECERR in the middle of a key load
+   * - A watchdog expiry after 7 of 16 result beats either let the result out or gave two completions.
+     - high
+     - Once the result is released and its first burst issued, detections are not acted on. A write error is BUS_ERROR.
+     - not yet written (write stall and write SLVERR in the middle of a result)
+   * - Nothing reduced c modulo a smaller p, so every CRT job faulted twice.
+     - high
+     - Horner's rule over L-word chunks with M(·, R²) and ALU additions.
+     - not yet written (CRT with p smaller than q and unequal halves)
+   * - In FOLD mode the range check rejected plain products, and entry 0 = R scaled zero windows.
+     - high
+     - FOLD has no Montgomery domain. Entry 0 is 1, and the range check applies to Montgomery results and folded values only.
+     - not yet written (FOLD MODEXP with zero windows)
+   * - A block reset in the middle of a write burst, with the memory side not reset, let the next write fill the old burst.
+     - medium
+     - ``rst_n`` resets both AXI interfaces, and the global enable and idle bit let software quiesce first.
+     - top-level reset in mid-traffic with the memory model reset too
+   * - One upset tripped a residue and a range check and was counted as two failures, so the job failed without its retry.
+     - medium
+     - Failures are counted per attempt, not per detection.
+     - not yet written (fault injection, one flip tripping two checks)
+
+Second reading
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A flip in a row count ends a 2,048-bit product after row 31. The output is the right value times 2^64 mod N, which passes the residue check (2^64 ≡ 1 mod 2^16 − 1) and the range check, and the wrong value is released with OK.
+     - high
+     - Each slot has a second, independent row counter compared with L at the end of every product. A mismatch is a LENGTH detection.
+     - not yet written (fault injection on the row counter)
+   * - A flip clears a row's valid bit, the row never leaves, and the watchdog recovery waits for that row forever, so the job never completes and its slot is never freed.
+     - high
+     - ``flush`` clears a slot's rows from the elements and the wrap FIFO by slot tag within a fixed bound. Recovery waits only for AXI responses and the flush.
+     - array unit test of flush in mid-chain; fault injection on a row valid bit not yet written
+   * - Folded values below 2N can need s + 1 words, so a plain product of them needs 2s + 2 words, more than a 128-word buffer.
+     - medium
+     - A plain product is 2L words. The result buffer and the ALU working buffer hold 130 words.
+     - not yet written (FOLD MODEXP with N = 2^4096 − 17, A = N − 5)
+   * - A low-class job in flight waits forever for a slot while high-class chains keep winning, and grant waits are not counted.
+     - high
+     - The priority class applies only when a ring is picked for a free context. Slots and the ALU are granted round robin over the contexts in flight.
+     - not yet written (three high-class rings of CRT jobs with one low-class ring)
+   * - After a block reset nothing scrubs the store, so old keys stay in unused contexts and contexts are reused unscrubbed.
+     - high
+     - Every context is dirty after reset. All four are scrubbed before the first descriptor fetch, and STATUS.INIT_DONE and IDLE stay low until then.
+     - not yet written (top-level test reading the store after a reset in mid-job)

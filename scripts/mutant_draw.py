@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants and append them to the mutant table.
+
+Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
+Each drawn line gets the first operator of a fixed list that applies to it.
+Rows already in the table are kept, so a later draw only adds rows.
+"""
+import argparse
+import csv
+import os
+import re
+import subprocess
+import sys
+
+# Operators in the order they are tried on a drawn line.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" <= ", None),  # non-blocking assignment, never mutated
+    ("<", ">="),
+    (">", "<="),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    ("!", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|integer|end|begin|else\s*$|\)|\(|assert)")
+
+
+def mutate(line):
+    for old, new in OPERATORS:
+        if new is None:
+            continue
+        if old in line.replace(" <= ", " \x00 "):
+            pos = line.replace(" <= ", " \x00 ").find(old)
+            return line[:pos] + new + line[pos + len(old):], old, new
+    return None
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                if not text.strip() or SKIP.match(text):
+                    continue
+                if mutate(text) is not None:
+                    rows.append(f"{path}:{number}")
+    return rows
+
+
+def shuf(items, count, seed):
+    source = f"/tmp/mutant-seed-{seed}"
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    out = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", required=True, help="make target that must catch them")
+    parser.add_argument("--kind", required=True, choices=["control", "datapath"])
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    rows = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates(args.files) if tuple(c.split(":")) not in taken]
+    drawn = shuf(pool, args.count, args.seed)
+
+    next_id = len(rows) + 1
+    for item in drawn:
+        path, number = item.split(":")
+        text = open(path).read().splitlines()[int(number) - 1]
+        new_text, old, new = mutate(text)
+        rows.append({
+            "id": f"M{next_id:02d}", "kind": args.kind, "file": path, "line": number,
+            "old": text.strip(), "new": new_text.strip(), "test": args.test,
+            "seed": args.seed})
+        next_id += 1
+
+    fields = ["id", "kind", "file", "line", "old", "new", "test", "seed"]
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(drawn)} drawn, {len(rows)} in {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

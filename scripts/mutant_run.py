@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+A mutant is killed only when its test fails on a check or on the testbench's
+cycle watchdog. A build error or a wall-clock time-out is not a kill and is
+reported as such.
+"""
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--tests", nargs="*", help="run only rows whose test is one of these")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--work", default="build/mutants")
+    args = parser.parse_args()
+
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if args.tests:
+        rows = [row for row in rows if row["test"] in args.tests]
+    if not rows:
+        print("no mutant selected")
+        return 1
+
+    root = os.getcwd()
+    killed = survived = broken = 0
+    for row in rows:
+        work = os.path.join(args.work, row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(root, work, ignore=shutil.ignore_patterns("build", ".git"))
+        path = os.path.join(work, row["file"])
+        lines = open(path).read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"{row['id']} line gone: {row['file']}:{row['line']}")
+            broken += 1
+            continue
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        open(path, "w").write("\n".join(lines))
+
+        build = subprocess.run(["make", "-C", work, f"{row['test']}-build"],
+                               capture_output=True, text=True)
+        if build.returncode != 0:
+            print(f"{row['id']} does not build")
+            broken += 1
+            continue
+        try:
+            run = subprocess.run(["make", "-C", work, row["test"]], capture_output=True,
+                                 text=True, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            print(f"{row['id']} wall-clock time-out, not a kill")
+            survived += 1
+            continue
+        if run.returncode != 0:
+            print(f"{row['id']} killed by {row['test']}")
+            killed += 1
+        else:
+            print(f"{row['id']} SURVIVED {row['test']}: {row['file']}:{row['line']}")
+            survived += 1
+        shutil.rmtree(work, ignore_errors=True)
+
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
+    print(f"{killed} passed, {survived} failed")
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
