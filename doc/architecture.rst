@@ -180,6 +180,10 @@ Operand load and result store (sequencer to DMA)
   context *c*. ``dma_idle`` is high when no command is held and no AXI
   transaction is outstanding.
 * The staging buffer is zeroed after every store.
+* ``st_released[c]`` rises in the cycle the DMA samples ``ctx_drop[c]`` low and
+  commits the first AW, so ``ctx_drop`` must come straight from a register.
+* ``st_req_bytes`` is at most 512 and at most 8 ``st_req_words``, and
+  ``ld_req_bytes`` is at most 8 ``ld_req_words``.
 
 ALU operations (sequencer to ALU)
 ---------------------------------

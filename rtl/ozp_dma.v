@@ -1,0 +1,385 @@
+// AXI4 memory master for descriptors, operand loads, result stores and completion records.
+`include "ozp_defs.vh"
+
+module ozp_dma (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI WRITE CHANNELS
+    output wire                    m_axi_awvalid,
+    input  wire                    m_axi_awready,
+    output wire [`OZP_AXI_IDW-1:0] m_axi_awid,
+    output wire [ `OZP_AXI_AW-1:0] m_axi_awaddr,
+    output wire [             7:0] m_axi_awlen,
+    output wire [             2:0] m_axi_awsize,
+    output wire [             1:0] m_axi_awburst,
+    output wire                    m_axi_awlock,
+    output wire [             3:0] m_axi_awcache,
+    output wire [             2:0] m_axi_awprot,
+    output wire [             3:0] m_axi_awqos,
+    output wire                    m_axi_wvalid,
+    input  wire                    m_axi_wready,
+    output wire [ `OZP_AXI_DW-1:0] m_axi_wdata,
+    output wire [ `OZP_AXI_SW-1:0] m_axi_wstrb,
+    output wire                    m_axi_wlast,
+    input  wire                    m_axi_bvalid,
+    output wire                    m_axi_bready,
+    input  wire [`OZP_AXI_IDW-1:0] m_axi_bid,
+    input  wire [             1:0] m_axi_bresp,
+
+    // AXI READ CHANNELS
+    output wire                    m_axi_arvalid,
+    input  wire                    m_axi_arready,
+    output wire [`OZP_AXI_IDW-1:0] m_axi_arid,
+    output wire [ `OZP_AXI_AW-1:0] m_axi_araddr,
+    output wire [             7:0] m_axi_arlen,
+    output wire [             2:0] m_axi_arsize,
+    output wire [             1:0] m_axi_arburst,
+    output wire                    m_axi_arlock,
+    output wire [             3:0] m_axi_arcache,
+    output wire [             2:0] m_axi_arprot,
+    output wire [             3:0] m_axi_arqos,
+    input  wire                    m_axi_rvalid,
+    output wire                    m_axi_rready,
+    input  wire [`OZP_AXI_IDW-1:0] m_axi_rid,
+    input  wire [ `OZP_AXI_DW-1:0] m_axi_rdata,
+    input  wire [             1:0] m_axi_rresp,
+    input  wire                    m_axi_rlast,
+
+    // DESCRIPTORS AND COMPLETIONS
+    input  wire                   desc_req_valid,
+    output wire                   desc_req_ready,
+    input  wire [`OZP_AXI_AW-1:0] desc_req_addr,
+    output wire                   desc_rsp_valid,
+    output wire [`OZP_DESC_W-1:0] desc_rsp_data,
+    output wire                   desc_rsp_err,
+    input  wire                   cpl_req_valid,
+    output wire                   cpl_req_ready,
+    input  wire [`OZP_AXI_AW-1:0] cpl_req_addr,
+    input  wire [`OZP_AXI_DW-1:0] cpl_req_data,
+    output wire                   cpl_rsp_valid,
+    output wire                   cpl_rsp_err,
+
+    // OPERAND LOADS
+    input  wire                    ld_req_valid,
+    output wire                    ld_req_ready,
+    input  wire [  `OZP_CTX_W-1:0] ld_req_ctx,
+    input  wire [ `OZP_AXI_AW-1:0] ld_req_haddr,
+    input  wire [             9:0] ld_req_bytes,
+    input  wire [`OZP_SADDR_W-1:0] ld_req_dst,
+    input  wire [  `OZP_LEN_W-1:0] ld_req_words,
+    output wire                    ld_rsp_valid,
+    output wire [  `OZP_CTX_W-1:0] ld_rsp_ctx,
+    output wire                    ld_rsp_err,
+
+    // RESULT STORES
+    input  wire                    st_req_valid,
+    output wire                    st_req_ready,
+    input  wire [  `OZP_CTX_W-1:0] st_req_ctx,
+    input  wire [`OZP_SADDR_W-1:0] st_req_src,
+    input  wire [  `OZP_LEN_W-1:0] st_req_words,
+    input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
+    input  wire [             9:0] st_req_bytes,
+    output wire                    st_rsp_valid,
+    output wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
+    output wire [             1:0] st_rsp_status,
+    output wire [`OZP_NUM_CTX-1:0] st_released,
+
+    // CONTEXT STATUS
+    output wire [`OZP_NUM_CTX-1:0] ctx_busy,
+    output wire [`OZP_NUM_CTX-1:0] ctx_burst,
+    input  wire [`OZP_NUM_CTX-1:0] ctx_drop,
+    output wire                    dma_idle,
+
+    // STORE PORT
+    output wire                    sreq_valid,
+    input  wire                    sreq_ready,
+    output wire                    sreq_write,
+    output wire [`OZP_SADDR_W-1:0] sreq_addr,
+    output wire [ `OZP_WORD_W-1:0] sreq_wdata,
+    input  wire                    srsp_valid,
+    input  wire [ `OZP_WORD_W-1:0] srsp_data,
+    input  wire                    srsp_ded
+);
+
+  localparam NC = `OZP_NUM_CTX;
+  localparam CW = `OZP_CTX_W;
+  localparam SA = `OZP_SADDR_W;
+  localparam WW = `OZP_WORD_W;
+  localparam DW = `OZP_AXI_DW;
+  localparam LW = `OZP_LEN_W;
+
+  // FIXED AXI FIELDS
+  assign m_axi_awid    = {`OZP_AXI_IDW{1'b0}};
+  assign m_axi_awsize  = 3'd4;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = 4'b0010;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awqos   = 4'd0;
+  assign m_axi_arid    = {`OZP_AXI_IDW{1'b0}};
+  assign m_axi_arsize  = 3'd4;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = 4'b0010;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arqos   = 4'd0;
+
+  // Every transaction uses ID 0, so the returned IDs carry no information.
+  wire          unused_ids = &{1'b0, m_axi_bid, m_axi_rid};
+
+  // READ SIDE
+  wire          desc_busy;
+  wire          load_valid;
+  wire          load_ready;
+  wire [CW-1:0] load_ctx;
+  wire [SA-1:0] load_dst;
+  wire [LW-1:0] load_words;
+  wire [   6:0] load_beats;
+  wire [   3:0] load_head;
+  wire [   3:0] load_shift;
+  wire [   7:0] load_data_words;
+  wire [   1:0] load_lead;
+  wire          beat_valid;
+  wire          beat_ready;
+  wire [DW-1:0] beat_data;
+  wire          beat_err;
+  wire [NC-1:0] ar_burst;
+
+  ozp_dma_rd u_rd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .desc_req_valid (desc_req_valid),
+      .desc_req_ready (desc_req_ready),
+      .desc_req_addr  (desc_req_addr),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rsp_data  (desc_rsp_data),
+      .desc_rsp_err   (desc_rsp_err),
+      .desc_busy      (desc_busy),
+      .ld_req_valid   (ld_req_valid),
+      .ld_req_ready   (ld_req_ready),
+      .ld_req_ctx     (ld_req_ctx),
+      .ld_req_haddr   (ld_req_haddr),
+      .ld_req_bytes   (ld_req_bytes),
+      .ld_req_dst     (ld_req_dst),
+      .ld_req_words   (ld_req_words),
+      .load_valid     (load_valid),
+      .load_ready     (load_ready),
+      .load_ctx       (load_ctx),
+      .load_dst       (load_dst),
+      .load_words     (load_words),
+      .load_beats     (load_beats),
+      .load_head      (load_head),
+      .load_shift     (load_shift),
+      .load_data_words(load_data_words),
+      .load_lead      (load_lead),
+      .beat_valid     (beat_valid),
+      .beat_ready     (beat_ready),
+      .beat_data      (beat_data),
+      .beat_err       (beat_err),
+      .ar_burst       (ar_burst)
+  );
+
+  // LOAD UNPACKER
+  wire          unpack_wr_valid;
+  wire          unpack_wr_taken;
+  wire [SA-1:0] unpack_wr_addr;
+  wire [WW-1:0] unpack_wr_data;
+  wire          unpack_wr_idle;
+  wire          ld_done;
+  wire [CW-1:0] ld_done_ctx;
+
+  ozp_dma_unpack u_unpack (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load_valid     (load_valid),
+      .load_ready     (load_ready),
+      .load_ctx       (load_ctx),
+      .load_dst       (load_dst),
+      .load_words     (load_words),
+      .load_beats     (load_beats),
+      .load_head      (load_head),
+      .load_shift     (load_shift),
+      .load_data_words(load_data_words),
+      .load_lead      (load_lead),
+      .beat_valid     (beat_valid),
+      .beat_ready     (beat_ready),
+      .beat_data      (beat_data),
+      .beat_err       (beat_err),
+      .ctx_drop       (ctx_drop),
+      .wr_valid       (unpack_wr_valid),
+      .wr_taken       (unpack_wr_taken),
+      .wr_addr        (unpack_wr_addr),
+      .wr_data        (unpack_wr_data),
+      .wr_idle        (unpack_wr_idle),
+      .ld_done        (ld_done),
+      .ld_done_ctx    (ld_done_ctx),
+      .ld_rsp_valid   (ld_rsp_valid),
+      .ld_rsp_ctx     (ld_rsp_ctx),
+      .ld_rsp_err     (ld_rsp_err)
+  );
+
+  // WRITE SIDE
+  wire          cpl_busy;
+  wire          store_busy;
+  wire [CW-1:0] store_ctx;
+  wire          stage_rd_valid;
+  wire          stage_rd_taken;
+  wire [SA-1:0] stage_rd_addr;
+  wire [NC-1:0] aw_burst;
+
+  ozp_dma_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bresp  (m_axi_bresp),
+      .cpl_req_valid(cpl_req_valid),
+      .cpl_req_ready(cpl_req_ready),
+      .cpl_req_addr (cpl_req_addr),
+      .cpl_req_data (cpl_req_data),
+      .cpl_rsp_valid(cpl_rsp_valid),
+      .cpl_rsp_err  (cpl_rsp_err),
+      .cpl_busy     (cpl_busy),
+      .st_req_valid (st_req_valid),
+      .st_req_ready (st_req_ready),
+      .st_req_ctx   (st_req_ctx),
+      .st_req_src   (st_req_src),
+      .st_req_words (st_req_words),
+      .st_req_haddr (st_req_haddr),
+      .st_req_bytes (st_req_bytes),
+      .st_rsp_valid (st_rsp_valid),
+      .st_rsp_ctx   (st_rsp_ctx),
+      .st_rsp_status(st_rsp_status),
+      .st_released  (st_released),
+      .store_busy   (store_busy),
+      .store_ctx    (store_ctx),
+      .ctx_drop     (ctx_drop),
+      .rd_valid     (stage_rd_valid),
+      .rd_taken     (stage_rd_taken),
+      .rd_addr      (stage_rd_addr),
+      .srsp_valid   (srsp_valid),
+      .srsp_data    (srsp_data),
+      .srsp_ded     (srsp_ded),
+      .aw_burst     (aw_burst)
+  );
+
+  // STORE PORT
+  // One request register serves the unpacker's writes and the staging reads.
+  // The arbiter picks only when the register is free, so a request that
+  // waits for sreq_ready keeps its payload.
+  reg           sreq_valid_reg;
+  reg           sreq_write_reg;
+  reg  [SA-1:0] sreq_addr_reg;
+  reg  [WW-1:0] sreq_wdata_reg;
+  wire          port_free;
+  wire [   1:0] port_req;
+  wire [   1:0] port_grant;
+  wire          unused_port_grant_id;
+  wire          port_load;
+
+  assign port_free       = !sreq_valid_reg || sreq_ready;
+  assign port_req        = {stage_rd_valid, unpack_wr_valid};
+  assign port_load       = port_free && (port_req != 2'd0);
+  assign unpack_wr_taken = port_load && port_grant[0];
+  assign stage_rd_taken  = port_load && port_grant[1];
+  assign unpack_wr_idle  = !(sreq_valid_reg && sreq_write_reg) || sreq_ready;
+
+  ozp_rr_arb #(
+      .N (2),
+      .NW(1)
+  ) u_port_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req     (port_req),
+      .advance (port_load),
+      .grant   (port_grant),
+      .grant_id(unused_port_grant_id)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sreq_valid_reg <= 1'b0;
+      sreq_write_reg <= 1'b0;
+      sreq_addr_reg  <= {SA{1'b0}};
+      sreq_wdata_reg <= {WW{1'b0}};
+    end else if (port_load) begin
+      sreq_valid_reg <= 1'b1;
+      sreq_write_reg <= port_grant[0];
+      sreq_addr_reg  <= port_grant[0] ? unpack_wr_addr : stage_rd_addr;
+      sreq_wdata_reg <= port_grant[0] ? unpack_wr_data : {WW{1'b0}};
+    end else if (sreq_ready) begin
+      sreq_valid_reg <= 1'b0;
+      sreq_write_reg <= 1'b0;
+      sreq_wdata_reg <= {WW{1'b0}};
+    end
+  end
+
+  assign sreq_valid = rst_n && sreq_valid_reg;
+  assign sreq_write = sreq_write_reg;
+  assign sreq_addr  = sreq_addr_reg;
+  assign sreq_wdata = sreq_wdata_reg;
+
+  // CONTEXT STATUS
+  // Loads are counted from acceptance to the cycle before ld_rsp, so the busy
+  // bit falls in the cycle the response is given.
+  reg [2:0] load_count_reg[0:NC-1];
+  genvar c;
+
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_ctx
+      localparam [CW-1:0] CTX_ID = c;
+      wire load_inc = ld_req_valid && ld_req_ready && (ld_req_ctx == CTX_ID);
+      wire load_dec = ld_done && (ld_done_ctx == CTX_ID);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          load_count_reg[c] <= 3'd0;
+        end else begin
+          load_count_reg[c] <= load_count_reg[c] + {2'd0, load_inc} - {2'd0, load_dec};
+        end
+      end
+
+      assign ctx_busy[c] = (load_count_reg[c] != 3'd0) || (store_busy && (store_ctx == CTX_ID));
+
+      // An AR and an AW of one context in the same cycle give two pulses, the
+      // second one in a later cycle without a burst. A store has at most five
+      // AWs, so three bits cannot overflow.
+      reg  [2:0] burst_extra_reg;
+      wire       burst_any = ar_burst[c] || aw_burst[c];
+      wire       burst_both = ar_burst[c] && aw_burst[c];
+      wire       burst_late = !burst_any && (burst_extra_reg != 3'd0);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          burst_extra_reg <= 3'd0;
+        end else begin
+          burst_extra_reg <= burst_extra_reg + {2'd0, burst_both} - {2'd0, burst_late};
+        end
+      end
+
+      assign ctx_burst[c] = burst_any || burst_late;
+    end
+  endgenerate
+
+  assign dma_idle = (ctx_busy == {NC{1'b0}}) && !store_busy && !desc_busy && !cpl_busy;
+
+endmodule

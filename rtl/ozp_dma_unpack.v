@@ -1,0 +1,263 @@
+// Operand unpacker: big-endian read beats to little-endian store words at any byte alignment.
+`include "ozp_defs.vh"
+
+module ozp_dma_unpack (
+    input wire clk,
+    input wire rst_n,
+
+    // LOADS
+    input  wire                    load_valid,
+    output wire                    load_ready,
+    input  wire [  `OZP_CTX_W-1:0] load_ctx,
+    input  wire [`OZP_SADDR_W-1:0] load_dst,
+    input  wire [  `OZP_LEN_W-1:0] load_words,
+    input  wire [             6:0] load_beats,
+    input  wire [             3:0] load_head,
+    input  wire [             3:0] load_shift,
+    input  wire [             7:0] load_data_words,
+    input  wire [             1:0] load_lead,
+
+    // READ BEATS
+    input  wire                   beat_valid,
+    output wire                   beat_ready,
+    input  wire [`OZP_AXI_DW-1:0] beat_data,
+    input  wire                   beat_err,
+
+    input wire [`OZP_NUM_CTX-1:0] ctx_drop,
+
+    // STORE WRITES
+    output wire                    wr_valid,
+    input  wire                    wr_taken,
+    output wire [`OZP_SADDR_W-1:0] wr_addr,
+    output wire [ `OZP_WORD_W-1:0] wr_data,
+    input  wire                    wr_idle,   // no write of ours waits at the port
+
+    // RESPONSES
+    output wire                  ld_done,
+    output wire [`OZP_CTX_W-1:0] ld_done_ctx,
+    output wire                  ld_rsp_valid,
+    output wire [`OZP_CTX_W-1:0] ld_rsp_ctx,
+    output wire                  ld_rsp_err
+);
+
+  localparam CW = `OZP_CTX_W;
+  localparam SA = `OZP_SADDR_W;
+  localparam WW = `OZP_WORD_W;
+  localparam DW = `OZP_AXI_DW;
+  localparam LW = `OZP_LEN_W;
+
+  localparam [1:0] U_IDLE = 2'd0;
+  localparam [1:0] U_DATA = 2'd1;
+  localparam [1:0] U_ZERO = 2'd2;
+  localparam [1:0] U_DONE = 2'd3;
+
+  reg  [   1:0] state_reg;
+  reg  [CW-1:0] ctx_reg;
+  reg  [   6:0] beats_left_reg;
+  reg  [   7:0] data_left_reg;
+  reg  [LW-1:0] zero_left_reg;
+  reg  [SA-1:0] data_addr_reg;  // next data word, counting down
+  reg  [SA-1:0] zero_addr_reg;  // next zero word, counting up
+  reg  [   1:0] lead_left_reg;
+  reg  [   3:0] head_reg;
+  reg  [   3:0] shift_reg;
+  reg           first_reg;
+  reg           err_reg;
+  reg           beat_valid_reg;
+  reg  [DW-1:0] beat_reg;
+  reg           half_reg;  // 1 while the upper chunk is current
+  reg  [WW-1:0] prev_reg;  // chunk below the current one
+  reg           rsp_valid_reg;
+  reg  [CW-1:0] rsp_ctx_reg;
+  reg           rsp_err_reg;
+
+  // LOAD START
+  wire [LW-1:0] zero_words;
+  wire          start;
+
+  assign load_ready = (state_reg == U_IDLE);
+  assign start = load_valid && load_ready;
+  assign zero_words = ({1'b0, load_words} > load_data_words) ?
+      (load_words - load_data_words[LW-1:0]) : {LW{1'b0}};
+
+  // CHUNK TO WORD
+  // The window holds the chunk below and the current chunk in address order.
+  // The word that ends shift bytes into the current chunk is taken from it and
+  // byte reversed.
+  wire [  WW-1:0] chunk;
+  wire [2*WW-1:0] window;
+  wire [2*WW-1:0] window_shifted;
+  wire [  WW-1:0] word;
+  wire            drop;
+  wire            emit;
+  wire            step;
+  wire            beat_load;
+  wire [    15:0] head_lanes;
+  wire [  DW-1:0] head_mask;
+  genvar b;
+
+  assign chunk          = half_reg ? beat_reg[DW-1:WW] : beat_reg[WW-1:0];
+  assign window         = {chunk, prev_reg};
+  assign window_shifted = window >> {shift_reg, 3'b000};
+
+  generate
+    for (b = 0; b < 8; b = b + 1) begin : g_swap
+      assign word[8*b+:8] = window_shifted[8*(7-b)+:8];
+    end
+    for (b = 0; b < 16; b = b + 1) begin : g_mask
+      assign head_mask[8*b+:8] = {8{head_lanes[b]}};
+    end
+  endgenerate
+
+  assign head_lanes = 16'hffff << head_reg;
+  assign drop = ctx_drop[ctx_reg];
+  assign emit = beat_valid_reg && (lead_left_reg == 2'd0) && (data_left_reg != 8'd0);
+  assign step = (state_reg == U_DATA) && beat_valid_reg && (!emit || drop || wr_taken);
+  assign beat_load  = (state_reg == U_DATA) && (beats_left_reg != 7'd0) && beat_valid &&
+      (!beat_valid_reg || (step && half_reg));
+  assign beat_ready = beat_load;
+
+  wire unused_window = &{1'b0, window_shifted[2*WW-1:WW]};
+
+  // STORE WRITE REQUEST
+  assign wr_valid = !drop && (((state_reg == U_DATA) && emit) || (state_reg == U_ZERO));
+  assign wr_addr  = (state_reg == U_ZERO) ? zero_addr_reg : data_addr_reg;
+  assign wr_data  = (state_reg == U_ZERO) ? {WW{1'b0}} : word;
+
+  // END OF BEATS
+  wire beats_over;
+  wire zero_step;
+
+  assign beats_over = (beats_left_reg == 7'd0) && (!beat_valid_reg || (step && half_reg));
+  assign zero_step  = (state_reg == U_ZERO) && (drop || wr_taken);
+  assign ld_done    = (state_reg == U_DONE) && wr_idle;
+  assign ld_done_ctx = ctx_reg;
+
+  // CONTROL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= U_IDLE;
+      ctx_reg        <= {CW{1'b0}};
+      beats_left_reg <= 7'd0;
+      data_left_reg  <= 8'd0;
+      zero_left_reg  <= {LW{1'b0}};
+      data_addr_reg  <= {SA{1'b0}};
+      zero_addr_reg  <= {SA{1'b0}};
+      lead_left_reg  <= 2'd0;
+      head_reg       <= 4'd0;
+      shift_reg      <= 4'd8;
+      first_reg      <= 1'b0;
+      err_reg        <= 1'b0;
+      beat_valid_reg <= 1'b0;
+      half_reg       <= 1'b0;
+    end else begin
+      case (state_reg)
+        U_IDLE: begin
+          if (start) begin
+            ctx_reg <= load_ctx;
+            beats_left_reg <= load_beats;
+            data_left_reg <= load_data_words;
+            zero_left_reg <= zero_words;
+            data_addr_reg  <= load_dst + {{(SA - 8) {1'b0}}, load_data_words} - {{(SA - 1) {1'b0}}, 1'b1};
+            zero_addr_reg <= load_dst + {{(SA - 8) {1'b0}}, load_data_words};
+            lead_left_reg <= load_lead;
+            head_reg <= load_head;
+            shift_reg <= load_shift;
+            first_reg <= 1'b1;
+            err_reg <= 1'b0;
+            beat_valid_reg <= 1'b0;
+            half_reg <= 1'b0;
+            if (load_beats != 7'd0) begin
+              state_reg <= U_DATA;
+            end else if (zero_words != {LW{1'b0}}) begin
+              state_reg <= U_ZERO;
+            end else begin
+              state_reg <= U_DONE;
+            end
+          end
+        end
+
+        U_DATA: begin
+          if (step) begin
+            half_reg <= !half_reg;
+            if (lead_left_reg != 2'd0) begin
+              lead_left_reg <= lead_left_reg - 2'd1;
+            end
+            if (emit) begin
+              data_left_reg <= data_left_reg - 8'd1;
+              data_addr_reg <= data_addr_reg - {{(SA - 1) {1'b0}}, 1'b1};
+            end
+          end
+          if (beat_load) begin
+            beats_left_reg <= beats_left_reg - 7'd1;
+            beat_valid_reg <= 1'b1;
+            first_reg      <= 1'b0;
+            half_reg       <= 1'b0;
+            if (beat_err) begin
+              err_reg <= 1'b1;
+            end
+          end else if (step && half_reg) begin
+            beat_valid_reg <= 1'b0;
+          end
+          if (beats_over) begin
+            state_reg <= (zero_left_reg != {LW{1'b0}}) ? U_ZERO : U_DONE;
+          end
+        end
+
+        U_ZERO: begin
+          if (zero_step) begin
+            zero_left_reg <= zero_left_reg - {{(LW - 1) {1'b0}}, 1'b1};
+            zero_addr_reg <= zero_addr_reg + {{(SA - 1) {1'b0}}, 1'b1};
+            if (zero_left_reg == {{(LW - 1) {1'b0}}, 1'b1}) begin
+              state_reg <= U_DONE;
+            end
+          end
+        end
+
+        default: begin
+          if (ld_done) begin
+            state_reg <= U_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // BEAT AND CHUNK DATA
+  // Both are cleared at the end of a load so that no operand bytes remain.
+  always @(posedge clk) begin
+    if (!rst_n || ld_done) begin
+      beat_reg <= {DW{1'b0}};
+      prev_reg <= {WW{1'b0}};
+    end else begin
+      if (beat_load) begin
+        beat_reg <= first_reg ? (beat_data & head_mask) : beat_data;
+      end
+      if (start) begin
+        prev_reg <= {WW{1'b0}};
+      end else if (step) begin
+        prev_reg <= chunk;
+      end
+    end
+  end
+
+  // RESPONSE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+      rsp_ctx_reg   <= {CW{1'b0}};
+      rsp_err_reg   <= 1'b0;
+    end else begin
+      rsp_valid_reg <= ld_done;
+      if (ld_done) begin
+        rsp_ctx_reg <= ctx_reg;
+        rsp_err_reg <= err_reg;
+      end
+    end
+  end
+
+  assign ld_rsp_valid = rsp_valid_reg;
+  assign ld_rsp_ctx   = rsp_ctx_reg;
+  assign ld_rsp_err   = rsp_err_reg;
+
+endmodule
