@@ -315,7 +315,9 @@ job's result write has begun takes effect after the job has completed with its
 own status, and only disables the ring.
 
 ``CMD.RESET`` does the same, except that the job in flight gets no completion
-record. Once that job has ended and its context is released, the ring's pointers
+record. A job whose completion record has already been handed to the memory
+master when the reset arrives keeps that record, and the reset completes after
+its write. Once that job has ended and its context is released, the ring's pointers
 and STATUS.HALTED return to 0 and STATUS.RESET_DONE is set. RESET_DONE clears on
 the next CMD write to the ring.
 

@@ -227,7 +227,9 @@ module ozp_pka #(
   wire [NP-1:0]                     sp_rsp_ded;
 
   // REGISTERS
-  ozp_regs u_regs (
+  ozp_regs #(
+      .NUM_PE         (NUM_PE)
+  ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_axil_awvalid (s_axil_awvalid),

@@ -1,0 +1,2 @@
+rtl/ozp_regs.v
+rtl/ozp_ring_mgr.v
