@@ -1,0 +1,3 @@
+rtl/ozp_alu_mul.v
+rtl/ozp_alu_nprime.v
+rtl/ozp_aux_alu.v

@@ -1,0 +1,2 @@
+rtl/ozp_fault_ctx.v
+rtl/ozp_fault_mgr.v

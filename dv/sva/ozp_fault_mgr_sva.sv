@@ -1,0 +1,37 @@
+// Bound checker for ozp_fault_mgr.
+module ozp_fault_mgr_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] ctx_clean,
+    input logic       ctx_alloc,
+    input logic [1:0] ctx_alloc_id,
+    input logic       init_done,
+    input logic [3:0] scrub_req,
+    input logic [3:0] fm_stop,
+    input logic [3:0] ctx_drop,
+    input logic [3:0] fm_end,
+    input logic [3:0] rel_grant,
+    input logic [3:0] st_released
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_drop_is_stop: assert property (ctx_drop == fm_stop);
+  a_init_sticky: assert property (init_done |=> init_done);
+  a_alloc_clean: assert property (ctx_alloc |-> ctx_clean[ctx_alloc_id]);
+
+  genvar c;
+  for (c = 0; c < 4; c++) begin : g_ctx
+    a_end_after_stop: assert property (fm_end[c] |-> $past(fm_stop[c]) && !fm_stop[c]);
+    a_end_pulse: assert property (fm_end[c] |=> !fm_end[c]);
+    a_grant_not_stopped: assert property (rel_grant[c] |-> !fm_stop[c]);
+    a_grant_pulse: assert property (rel_grant[c] |=> !rel_grant[c]);
+    a_scrub_not_clean: assert property (scrub_req[c] |-> !ctx_clean[c]);
+    a_released_not_stopped: assert property (st_released[c] |=> !fm_stop[c]);
+  end
+
+endmodule
+
+bind ozp_fault_mgr ozp_fault_mgr_sva u_sva (.*);

@@ -1,0 +1,789 @@
+// Auxiliary ALU, word-serial on operand-store values through one store port.
+`include "ozp_defs.vh"
+
+module ozp_aux_alu (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // operation request
+    input  wire                      req_valid,
+    output wire                      req_ready,
+    input  wire [ `OZP_ALU_OP_W-1:0] req_op,
+    input  wire [    `OZP_CTX_W-1:0] req_ctx,
+    input  wire [    `OZP_LEN_W-1:0] req_len,
+    input  wire [`OZP_ALU_ARG_W-1:0] req_arg,
+    input  wire [  `OZP_SADDR_W-1:0] req_x,
+    input  wire [  `OZP_SADDR_W-1:0] req_y,
+    input  wire [  `OZP_SADDR_W-1:0] req_m,
+    input  wire [  `OZP_SADDR_W-1:0] req_dst,
+    // response
+    output wire                      rsp_valid,
+    output wire [    `OZP_CTX_W-1:0] rsp_ctx,
+    output wire [     `OZP_AF_W-1:0] rsp_flags,
+    output wire                      rsp_det,
+    // store port
+    output wire                      sreq_valid,
+    input  wire                      sreq_ready,
+    output wire                      sreq_write,
+    output wire [  `OZP_SADDR_W-1:0] sreq_addr,
+    output wire [   `OZP_WORD_W-1:0] sreq_wdata,
+    input  wire                      srsp_valid,
+    input  wire [   `OZP_WORD_W-1:0] srsp_data,
+    input  wire                      srsp_ded
+);
+
+  localparam WW = `OZP_WORD_W;
+  localparam LW = `OZP_LEN_W;
+  localparam CW = `OZP_CTX_W;
+  localparam OW = `OZP_ALU_OP_W;
+  localparam AW = `OZP_ALU_ARG_W;
+  localparam OFFSET_W = `OZP_SADDR_W - `OZP_CTX_W;  // {bank, word}
+  localparam RES_W = 16;  // residues mod 2^16 - 1
+  localparam DIGIT_W = 18;  // sum of four 16-bit digits
+  localparam ACC_W = 26;  // digit sums of 2 x 65 words
+  localparam DIGIT_PAD = ACC_W - DIGIT_W;
+  localparam CHECK_W = 3;
+  localparam [CHECK_W-1:0] CHECK_FOLD = 3'd2;  // last result word accumulated
+  localparam [CHECK_W-1:0] CHECK_LAST = 3'd5;
+  localparam [LW-1:0] RDBL_SEED_OFFSET = 2;  // seed word is len-2
+
+  // WORKING BUFFER
+  // Region A holds the plain result, region B the corrected one. The write
+  // pass copies one of them, so the choice costs no time.
+  localparam BUF_DEPTH = `OZP_PLAIN_WORDS;
+  localparam BUF_AW = 8;
+  localparam [BUF_AW-1:0] REGION_B = 8'd65;
+  localparam [BUF_AW-1:0] BUF_LAST = BUF_DEPTH - 1;
+
+  // OUTPUT QUEUE
+  localparam OUT_DEPTH = 4;
+  localparam OUT_AW = 2;
+
+  // Eight cycles from the last read handshake until its tuple has left the
+  // pipeline (store latency, tuple, two adder stages, second buffer write).
+  localparam DRAIN_W = 3;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = 3'd7;
+
+  // STATES
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_READ = 3'd1;  // operand pass
+  localparam [ST_W-1:0] ST_DRAIN = 3'd2;
+  localparam [ST_W-1:0] ST_NEWTON = 3'd3;
+  localparam [ST_W-1:0] ST_WRITE = 3'd4;  // buffer to store
+  localparam [ST_W-1:0] ST_CHECK = 3'd5;  // residue compare
+  localparam [ST_W-1:0] ST_RESP = 3'd6;
+  localparam [ST_W-1:0] ST_ZERO = 3'd7;  // buffer and registers wiped
+
+  // OPERAND ROLES
+  localparam ROLE_W = 2;
+  localparam [ROLE_W-1:0] ROLE_X = 2'd0;
+  localparam [ROLE_W-1:0] ROLE_Y = 2'd1;
+  localparam [ROLE_W-1:0] ROLE_M = 2'd2;
+
+  // RESIDUES
+  // Digit sums are accumulated without end-around carry and folded to
+  // 16 bits once, after the last word, to keep the adders short.
+  function [DIGIT_W-1:0] digit_sum;
+    input [WW-1:0] w;
+    begin
+      digit_sum = {2'b00, w[15:0]} + {2'b00, w[31:16]} + {2'b00, w[47:32]} + {2'b00, w[63:48]};
+    end
+  endfunction
+
+  function [RES_W-1:0] res_add;
+    input [RES_W-1:0] a;
+    input [RES_W-1:0] b;
+    reg [RES_W:0] sum;
+    begin
+      sum     = {1'b0, a} + {1'b0, b};
+      res_add = sum[RES_W-1:0] + {{(RES_W - 1) {1'b0}}, sum[RES_W]};
+    end
+  endfunction
+
+  function res_equal;
+    input [RES_W-1:0] a;
+    input [RES_W-1:0] b;
+    begin
+      res_equal = (a == b) || ((&a || ~|a) && (&b || ~|b));
+    end
+  endfunction
+
+  // REQUEST
+  reg  [    ST_W-1:0] state_reg;
+  reg  [      OW-1:0] op_reg;
+  reg  [      CW-1:0] ctx_reg;
+  reg  [      LW-1:0] len_reg;
+  reg  [      AW-1:0] arg_reg;
+  reg  [OFFSET_W-1:0] x_reg;
+  reg  [OFFSET_W-1:0] y_reg;
+  reg  [OFFSET_W-1:0] m_reg;
+  reg  [OFFSET_W-1:0] dst_reg;
+  reg  [      WW-1:0] top_mask_reg;  // live bits of word len-1 for CHECK
+
+  // op decode
+  reg  [         1:0] slots;  // store reads per word, minus one
+  reg  [  ROLE_W-1:0] role_0;
+  reg  [  ROLE_W-1:0] role_1;
+  reg  [  ROLE_W-1:0] role_2;
+  reg                 writes_result;
+  reg                 supported;
+  wire                op_check;
+  wire                op_cmp;
+  wire                op_nprime;
+  wire                op_rdbl;
+  wire                op_finsub;
+  wire                op_modadd;
+  wire                op_modsub;
+  wire                op_copy;
+  wire [      LW-1:0] words;
+
+  // read pass
+  reg  [         1:0] slot_reg;
+  reg  [      LW-1:0] word_reg;
+  reg  [         7:0] pass_reg;
+  reg  [ DRAIN_W-1:0] drain_reg;
+  reg  [  ROLE_W-1:0] slot_role;
+  reg  [OFFSET_W-1:0] slot_base;
+  wire                read_valid;
+  wire                read_fire;
+  wire                slot_last;
+  wire                final_pass;
+
+  // response tags, aligned with the store latency
+  reg                 tag0_valid_reg;
+  reg  [  ROLE_W-1:0] tag0_role_reg;
+  reg                 tag0_last_reg;
+  reg  [      LW-1:0] tag0_word_reg;
+  reg                 tag1_valid_reg;
+  reg  [  ROLE_W-1:0] tag1_role_reg;
+  reg                 tag1_last_reg;
+  reg  [      LW-1:0] tag1_word_reg;
+  reg  [  ROLE_W-1:0] tag2_role_reg;
+  reg                 tag2_last_reg;
+  reg  [      LW-1:0] tag2_word_reg;
+
+  // tuple
+  reg                 tup_valid_reg;
+  reg  [      LW-1:0] tup_word_reg;
+  reg  [      WW-1:0] tup_x_reg;
+  reg  [      WW-1:0] tup_y_reg;
+  reg  [      WW-1:0] tup_m_reg;
+  reg  [      WW-1:0] tup_d_reg;
+  wire                tup_first;
+  wire                tup_last;
+  wire [      WW-1:0] check_word;
+  reg  [      WW-1:0] opa1;
+  reg  [      WW-1:0] opb1;
+  reg                 inv1;
+  wire                cin1;
+  wire [        WW:0] sum1;
+  reg                 carry1_reg;
+  reg                 sel_prev_reg;  // RDBL: subtract M from this pass's input
+
+  // flags
+  reg                 flag_zero_reg;
+  reg                 flag_odd_reg;
+  reg                 flag_topnz_reg;
+  reg                 flag_low_small_reg;
+  reg                 flag_high_zero_reg;
+
+  // stage A
+  reg                 sa_valid_reg;
+  reg  [      LW-1:0] sa_word_reg;
+  reg  [      WW-1:0] sa_r1_reg;
+  reg  [      WW-1:0] sa_x_reg;
+  reg  [      WW-1:0] sa_m_reg;
+  reg  [ DIGIT_W-1:0] sa_res_x_reg;
+  reg  [ DIGIT_W-1:0] sa_res_y_reg;
+  reg  [ DIGIT_W-1:0] sa_res_m_reg;
+  wire                sa_first;
+  wire                doubling;
+  wire [      WW-1:0] doubled;
+  wire [      WW-1:0] opa2;
+  wire                inv2;
+  wire                cin2;
+  wire [        WW:0] sum2;
+  reg                 carry2_reg;
+  reg                 top_bit_reg;
+  reg  [   ACC_W-1:0] acc_in_reg;
+  reg  [   ACC_W-1:0] acc_m_reg;
+  wire [   ACC_W-1:0] acc_in_sum;
+  wire [   ACC_W-1:0] acc_m_sum;
+
+  // stage B and buffer writes
+  reg                 sb_valid_reg;
+  reg  [      LW-1:0] sb_word_reg;
+  reg  [      WW-1:0] sb_a_reg;
+  reg  [      WW-1:0] sb_b_reg;
+  reg                 sb_two_reg;
+  reg                 hold_valid_reg;
+  reg  [      LW-1:0] hold_word_reg;
+  reg  [      WW-1:0] hold_reg;
+  reg                 buf_wr_en;
+  reg  [  BUF_AW-1:0] buf_wr_addr;
+  reg  [      WW-1:0] buf_wr_data;
+  reg                 buf_rd_en;
+  reg  [  BUF_AW-1:0] buf_rd_addr;
+  wire [      WW-1:0] buf_rd_data;
+  reg  [  BUF_AW-1:0] zero_reg;
+
+  // Newton iteration
+  wire                np_run;
+  wire                np_done;
+  wire [      WW-1:0] np_result;
+
+  // write pass
+  reg                 sel_reg;
+  reg  [      LW-1:0] wr_issue_reg;
+  reg  [      LW-1:0] wr_done_reg;
+  reg                 rd_pending_reg;
+  wire                out_unused_ready;  // the read credit keeps the queue from filling
+  wire                out_valid;
+  wire [      WW-1:0] out_data;
+  wire [    OUT_AW:0] out_count;
+  wire                write_fire;
+  reg                 out_word_valid_reg;
+  reg  [      WW-1:0] out_word_reg;
+  reg                 out_digits_valid_reg;
+  reg  [ DIGIT_W-1:0] out_digits_reg;
+  reg  [   ACC_W-1:0] acc_out_reg;
+  reg  [ CHECK_W-1:0] check_reg;
+  reg  [   RES_W+1:0] fold_in_reg;
+  reg  [   RES_W+1:0] fold_m_reg;
+  reg  [   RES_W+1:0] fold_out_reg;
+  reg  [   RES_W-1:0] expected_reg;
+  reg                 det_reg;
+
+  wire [         7:0] addr_unused_ctx;  // replaced by req_ctx
+  wire                ded_unused;  // the store reports it to the fault manager as ded_ctx
+  wire                accept;
+  wire                wipe;
+  reg  [    ST_W-1:0] state_next;
+
+  assign addr_unused_ctx = {
+    req_x[`OZP_SADDR_W-1:OFFSET_W],
+    req_y[`OZP_SADDR_W-1:OFFSET_W],
+    req_m[`OZP_SADDR_W-1:OFFSET_W],
+    req_dst[`OZP_SADDR_W-1:OFFSET_W]
+  };
+  assign ded_unused = srsp_ded;
+  assign accept = req_valid && (state_reg == ST_IDLE);
+  assign wipe = (state_reg == ST_ZERO);
+
+  // OP DECODE
+  assign op_check = (op_reg == `OZP_ALU_CHECK);
+  assign op_cmp = (op_reg == `OZP_ALU_CMP);
+  assign op_nprime = (op_reg == `OZP_ALU_NPRIME);
+  assign op_rdbl = (op_reg == `OZP_ALU_RDBL);
+  assign op_finsub = (op_reg == `OZP_ALU_FINSUB);
+  assign op_modadd = (op_reg == `OZP_ALU_MODADD);
+  assign op_modsub = (op_reg == `OZP_ALU_MODSUB);
+  assign op_copy = (op_reg == `OZP_ALU_COPY);
+  assign words = op_nprime ? {{(LW - 1) {1'b0}}, 1'b1} : len_reg;
+
+  always @(*) begin
+    slots         = 2'd0;
+    role_0        = ROLE_X;
+    role_1        = ROLE_M;
+    role_2        = ROLE_M;
+    writes_result = 1'b1;
+    supported     = 1'b1;
+    case (op_reg)
+      `OZP_ALU_CHECK:                 writes_result = 1'b0;
+      `OZP_ALU_CMP: begin
+        slots         = 2'd1;
+        writes_result = 1'b0;
+      end
+      `OZP_ALU_NPRIME, `OZP_ALU_RDBL: role_0 = ROLE_M;
+      `OZP_ALU_FINSUB:                slots = 2'd1;
+      `OZP_ALU_MODADD, `OZP_ALU_MODSUB: begin
+        slots  = 2'd2;
+        role_1 = ROLE_Y;
+      end
+      `OZP_ALU_COPY:                  ;
+      // FOLD is not built. It answers at once with rsp_det set, so a job that
+      // reaches it fails instead of releasing a wrong value.
+      default: begin
+        writes_result = 1'b0;
+        supported     = 1'b0;
+      end
+    endcase
+  end
+
+  // REQUEST CAPTURE
+  // The buffer RAM keeps its words through a reset. Reset starts in ST_ZERO
+  // with op_reg at COPY, so the whole buffer is wiped before the first request.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_reg       <= `OZP_ALU_COPY;
+      ctx_reg      <= {CW{1'b0}};
+      len_reg      <= {LW{1'b0}};
+      arg_reg      <= {AW{1'b0}};
+      x_reg        <= {OFFSET_W{1'b0}};
+      y_reg        <= {OFFSET_W{1'b0}};
+      m_reg        <= {OFFSET_W{1'b0}};
+      dst_reg      <= {OFFSET_W{1'b0}};
+      top_mask_reg <= {WW{1'b1}};
+    end else if (accept) begin
+      op_reg  <= req_op;
+      ctx_reg <= req_ctx;
+      len_reg <= req_len;
+      arg_reg <= req_arg;
+      // The context field comes from req_ctx, so an operation never reaches
+      // another context's words.
+      x_reg   <= req_x[OFFSET_W-1:0];
+      y_reg   <= req_y[OFFSET_W-1:0];
+      m_reg   <= req_m[OFFSET_W-1:0];
+      dst_reg <= req_dst[OFFSET_W-1:0];
+      if ((req_arg[5:0] == 6'd0) || (req_arg[AW-1:6] != {(AW - 6) {1'b0}})) begin
+        top_mask_reg <= {WW{1'b1}};
+      end else begin
+        top_mask_reg <= ~({WW{1'b1}} << req_arg[5:0]);
+      end
+    end
+  end
+
+  // CONTROL
+  assign final_pass = (pass_reg == arg_reg);
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE:   if (req_valid) state_next = ST_READ;
+      ST_READ: begin
+        if (!supported) state_next = ST_RESP;
+        else if ((word_reg == words) || (read_fire && slot_last && (word_reg == words - 1'b1)))
+          state_next = ST_DRAIN;
+      end
+      ST_DRAIN: begin
+        if (drain_reg == DRAIN_LAST) begin
+          if (!writes_result) state_next = ST_RESP;
+          else if (op_nprime) state_next = ST_NEWTON;
+          else if (op_rdbl && !final_pass) state_next = ST_READ;
+          else state_next = ST_WRITE;
+        end
+      end
+      ST_NEWTON: if (np_done) state_next = ST_WRITE;
+      ST_WRITE:  if (wr_done_reg == words) state_next = ST_CHECK;
+      ST_CHECK:  if (check_reg == CHECK_LAST) state_next = ST_RESP;
+      ST_RESP:   state_next = ST_ZERO;
+      default:   if (!writes_result || (zero_reg == BUF_LAST)) state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_ZERO;
+      drain_reg <= {DRAIN_W{1'b0}};
+      pass_reg  <= 8'd0;
+      check_reg <= {CHECK_W{1'b0}};
+      zero_reg  <= {BUF_AW{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      drain_reg <= (state_reg == ST_DRAIN) ? drain_reg + 1'b1 : {DRAIN_W{1'b0}};
+      check_reg <= (state_reg == ST_CHECK) ? check_reg + 1'b1 : {CHECK_W{1'b0}};
+      zero_reg  <= wipe ? zero_reg + 1'b1 : {BUF_AW{1'b0}};
+      if (accept) begin
+        pass_reg <= 8'd0;
+      end else if ((state_reg == ST_DRAIN) && (state_next == ST_READ)) begin
+        pass_reg <= pass_reg + 1'b1;
+      end
+    end
+  end
+
+  assign req_ready = (state_reg == ST_IDLE);
+
+  // READ ISSUE
+  // Reads go out back to back and their words come back in order, so the
+  // tags only have to follow the fixed store latency.
+  always @(*) begin
+    case (slot_reg)
+      2'd0:    slot_role = role_0;
+      2'd1:    slot_role = role_1;
+      default: slot_role = role_2;
+    endcase
+    case (slot_role)
+      ROLE_X:  slot_base = x_reg;
+      ROLE_Y:  slot_base = y_reg;
+      default: slot_base = m_reg;
+    endcase
+  end
+
+  assign slot_last  = (slot_reg == slots);
+  assign read_valid = (state_reg == ST_READ) && supported && (word_reg != words);
+  assign read_fire  = read_valid && sreq_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_reg <= 2'd0;
+      word_reg <= {LW{1'b0}};
+    end else if (state_reg != ST_READ) begin
+      slot_reg <= 2'd0;
+      word_reg <= {LW{1'b0}};
+    end else if (read_fire) begin
+      slot_reg <= slot_last ? 2'd0 : slot_reg + 1'b1;
+      if (slot_last) word_reg <= word_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag0_valid_reg <= 1'b0;
+      tag1_valid_reg <= 1'b0;
+    end else begin
+      tag0_valid_reg <= read_fire;
+      tag1_valid_reg <= tag0_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      tag0_role_reg <= ROLE_X;
+      tag0_last_reg <= 1'b0;
+      tag0_word_reg <= {LW{1'b0}};
+      tag1_role_reg <= ROLE_X;
+      tag1_last_reg <= 1'b0;
+      tag1_word_reg <= {LW{1'b0}};
+      tag2_role_reg <= ROLE_X;
+      tag2_last_reg <= 1'b0;
+      tag2_word_reg <= {LW{1'b0}};
+    end else begin
+      tag0_role_reg <= slot_role;
+      tag0_last_reg <= slot_last;
+      tag0_word_reg <= word_reg;
+      tag1_role_reg <= tag0_role_reg;
+      tag1_last_reg <= tag0_last_reg;
+      tag1_word_reg <= tag0_word_reg;
+      tag2_role_reg <= tag1_role_reg;
+      tag2_last_reg <= tag1_last_reg;
+      tag2_word_reg <= tag1_word_reg;
+    end
+  end
+
+  // TUPLE
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      tup_valid_reg <= 1'b0;
+      tup_word_reg  <= {LW{1'b0}};
+      tup_x_reg     <= {WW{1'b0}};
+      tup_y_reg     <= {WW{1'b0}};
+      tup_m_reg     <= {WW{1'b0}};
+      tup_d_reg     <= {WW{1'b0}};
+    end else begin
+      tup_valid_reg <= srsp_valid && tag2_last_reg;
+      if (srsp_valid) begin
+        tup_word_reg <= tag2_word_reg;
+        case (tag2_role_reg)
+          ROLE_X:  tup_x_reg <= srsp_data;
+          ROLE_Y:  tup_y_reg <= srsp_data;
+          default: tup_m_reg <= srsp_data;
+        endcase
+        // The first RDBL pass starts from 2^(64(len-2)) instead of the buffer.
+        if (pass_reg != 8'd0) begin
+          tup_d_reg <= buf_rd_data;
+        end else begin
+          tup_d_reg <= {{(WW - 1) {1'b0}}, (tag2_word_reg == len_reg - RDBL_SEED_OFFSET)};
+        end
+      end
+    end
+  end
+
+  assign tup_first  = (tup_word_reg == {LW{1'b0}});
+  assign tup_last   = (tup_word_reg == words - 1'b1);
+  assign check_word = tup_last ? (tup_x_reg & top_mask_reg) : tup_x_reg;
+
+  // CHECK FLAGS
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      flag_zero_reg      <= 1'b0;
+      flag_odd_reg       <= 1'b0;
+      flag_topnz_reg     <= 1'b0;
+      flag_low_small_reg <= 1'b0;
+      flag_high_zero_reg <= 1'b0;
+    end else if (tup_valid_reg) begin
+      flag_zero_reg <= (tup_first || flag_zero_reg) && (check_word == {WW{1'b0}});
+      if (tup_first) begin
+        flag_odd_reg <= check_word[0];
+        flag_low_small_reg <= (check_word[WW-1:2] == {(WW - 2) {1'b0}}) && (check_word[1:0] != 2'b11);
+        flag_high_zero_reg <= 1'b1;
+      end else begin
+        flag_high_zero_reg <= flag_high_zero_reg && (check_word == {WW{1'b0}});
+      end
+      if (tup_last) flag_topnz_reg <= (check_word != {WW{1'b0}});
+    end
+  end
+
+  // FIRST ADDER
+  // X + Y, X - Y, X - M, or for RDBL the pending subtraction of M from the
+  // previous doubling.
+  always @(*) begin
+    opa1 = op_rdbl ? tup_d_reg : tup_x_reg;
+    inv1 = op_cmp || op_finsub || op_modsub || op_rdbl;
+    if (op_modadd || op_modsub) opb1 = tup_y_reg;
+    else if (op_cmp || op_finsub || (op_rdbl && sel_prev_reg)) opb1 = tup_m_reg;
+    else opb1 = {WW{1'b0}};
+  end
+
+  assign cin1 = tup_first ? inv1 : carry1_reg;
+  assign sum1 = {1'b0, opa1} + {1'b0, (inv1 ? ~opb1 : opb1)} + {{WW{1'b0}}, cin1};
+
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      carry1_reg   <= 1'b0;
+      sa_valid_reg <= 1'b0;
+      sa_word_reg  <= {LW{1'b0}};
+      sa_r1_reg    <= {WW{1'b0}};
+      sa_x_reg     <= {WW{1'b0}};
+      sa_m_reg     <= {WW{1'b0}};
+      sa_res_x_reg <= {DIGIT_W{1'b0}};
+      sa_res_y_reg <= {DIGIT_W{1'b0}};
+      sa_res_m_reg <= {DIGIT_W{1'b0}};
+    end else begin
+      sa_valid_reg <= tup_valid_reg;
+      if (tup_valid_reg) begin
+        carry1_reg   <= sum1[WW];
+        sa_word_reg  <= tup_word_reg;
+        sa_r1_reg    <= sum1[WW-1:0];
+        sa_x_reg     <= tup_x_reg;
+        sa_m_reg     <= tup_m_reg;
+        // X + Y, X - Y as X + ~Y since ~d = -d mod 2^16 - 1, or X alone
+        sa_res_x_reg <= digit_sum(tup_x_reg);
+        if (op_modadd) sa_res_y_reg <= digit_sum(tup_y_reg);
+        else if (op_modsub) sa_res_y_reg <= digit_sum(~tup_y_reg);
+        else sa_res_y_reg <= {DIGIT_W{1'b0}};
+        sa_res_m_reg <= digit_sum(tup_m_reg);
+      end
+    end
+  end
+
+  // SECOND ADDER
+  // S - M after an add, D + M after a subtract, or for RDBL the doubled word
+  // against M, of which only the borrow is kept.
+  assign sa_first = (sa_word_reg == {LW{1'b0}});
+  assign doubling = op_rdbl && !final_pass;
+  assign doubled = {sa_r1_reg[WW-2:0], top_bit_reg && !sa_first};
+  assign opa2 = doubling ? doubled : sa_r1_reg;
+  assign inv2 = op_modadd || op_rdbl;
+  assign cin2 = sa_first ? inv2 : carry2_reg;
+  assign sum2 = {1'b0, opa2} + {1'b0, (inv2 ? ~sa_m_reg : sa_m_reg)} + {{WW{1'b0}}, cin2};
+
+  assign acc_in_sum = (sa_first ? {ACC_W{1'b0}} : acc_in_reg) + {{DIGIT_PAD{1'b0}}, sa_res_x_reg}
+      + {{DIGIT_PAD{1'b0}}, sa_res_y_reg};
+  assign acc_m_sum = (sa_first ? {ACC_W{1'b0}} : acc_m_reg) + {{DIGIT_PAD{1'b0}}, sa_res_m_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      carry2_reg   <= 1'b0;
+      top_bit_reg  <= 1'b0;
+      acc_in_reg   <= {ACC_W{1'b0}};
+      acc_m_reg    <= {ACC_W{1'b0}};
+      sb_valid_reg <= 1'b0;
+      sb_word_reg  <= {LW{1'b0}};
+      sb_a_reg     <= {WW{1'b0}};
+      sb_b_reg     <= {WW{1'b0}};
+      sb_two_reg   <= 1'b0;
+    end else begin
+      sb_valid_reg <= sa_valid_reg && writes_result && !op_nprime;
+      if (sa_valid_reg) begin
+        carry2_reg <= sum2[WW];
+        top_bit_reg <= sa_r1_reg[WW-1];
+        acc_in_reg <= acc_in_sum;
+        acc_m_reg <= acc_m_sum;
+        sb_word_reg <= sa_word_reg;
+        sb_a_reg <= op_finsub ? sa_x_reg : opa2;
+        sb_b_reg <= op_finsub ? sa_r1_reg : sum2[WW-1:0];
+        sb_two_reg <= op_finsub || op_modadd || op_modsub;
+      end
+    end
+  end
+
+  // Operations with two results read at least two words per tuple, so the
+  // region B write never meets the next region A write.
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      hold_valid_reg <= 1'b0;
+      hold_word_reg  <= {LW{1'b0}};
+      hold_reg       <= {WW{1'b0}};
+    end else begin
+      hold_valid_reg <= sb_valid_reg && sb_two_reg;
+      hold_word_reg  <= sb_word_reg;
+      hold_reg       <= sb_b_reg;
+    end
+  end
+
+  // END OF PASS
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      sel_prev_reg <= 1'b0;
+      sel_reg      <= 1'b0;
+    end else if ((state_reg == ST_DRAIN) && (drain_reg == DRAIN_LAST)) begin
+      sel_prev_reg <= carry2_reg;
+      if (op_finsub) sel_reg <= carry1_reg;
+      else if (op_modadd) sel_reg <= carry1_reg || carry2_reg;
+      else if (op_modsub) sel_reg <= !carry1_reg;
+      else sel_reg <= 1'b0;
+    end
+  end
+
+  // NEWTON ITERATION
+  assign np_run = (state_reg == ST_NEWTON);
+
+  ozp_alu_nprime u_nprime (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .wipe  (wipe),
+      .run   (np_run),
+      .m     (tup_m_reg),
+      .done  (np_done),
+      .nprime(np_result)
+  );
+
+  // WORKING BUFFER
+  always @(*) begin
+    buf_wr_en   = 1'b0;
+    buf_wr_addr = {BUF_AW{1'b0}};
+    buf_wr_data = {WW{1'b0}};
+    if (wipe) begin
+      buf_wr_en   = writes_result;
+      buf_wr_addr = zero_reg;
+    end else if ((state_reg == ST_NEWTON) && np_done) begin
+      buf_wr_en   = 1'b1;
+      buf_wr_data = np_result;
+    end else if (sb_valid_reg) begin
+      buf_wr_en   = 1'b1;
+      buf_wr_addr = {1'b0, sb_word_reg};
+      buf_wr_data = sb_a_reg;
+    end else if (hold_valid_reg) begin
+      buf_wr_en   = 1'b1;
+      buf_wr_addr = REGION_B + {1'b0, hold_word_reg};
+      buf_wr_data = hold_reg;
+    end
+  end
+
+  always @(*) begin
+    buf_rd_en   = 1'b0;
+    buf_rd_addr = {BUF_AW{1'b0}};
+    if (state_reg == ST_WRITE) begin
+      buf_rd_en   = (wr_issue_reg != words) && ({1'b0, out_count} + {2'b0, rd_pending_reg} < OUT_DEPTH);
+      buf_rd_addr = (sel_reg ? REGION_B : {BUF_AW{1'b0}}) + {1'b0, wr_issue_reg};
+    end else begin
+      buf_rd_en   = tag1_valid_reg && op_rdbl;
+      buf_rd_addr = {1'b0, tag1_word_reg};
+    end
+  end
+
+  ozp_ram_2p #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(WW),
+      .AW   (BUF_AW)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (buf_wr_en),
+      .wr_addr(buf_wr_addr),
+      .wr_data(buf_wr_data),
+      .rd_en  (buf_rd_en),
+      .rd_addr(buf_rd_addr),
+      .rd_data(buf_rd_data)
+  );
+
+  // WRITE PASS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_issue_reg   <= {LW{1'b0}};
+      wr_done_reg    <= {LW{1'b0}};
+      rd_pending_reg <= 1'b0;
+    end else if (state_reg != ST_WRITE) begin
+      wr_issue_reg   <= {LW{1'b0}};
+      wr_done_reg    <= {LW{1'b0}};
+      rd_pending_reg <= 1'b0;
+    end else begin
+      rd_pending_reg <= buf_rd_en;
+      if (buf_rd_en) wr_issue_reg <= wr_issue_reg + 1'b1;
+      if (write_fire) wr_done_reg <= wr_done_reg + 1'b1;
+    end
+  end
+
+  ozp_fifo #(
+      .WIDTH(WW),
+      .DEPTH(OUT_DEPTH),
+      .AW   (OUT_AW)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (wipe),
+      .in_valid (rd_pending_reg),
+      .in_ready (out_unused_ready),
+      .in_data  (buf_rd_data),
+      .out_valid(out_valid),
+      .out_ready(sreq_ready && (state_reg == ST_WRITE)),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign write_fire = out_valid && sreq_ready && (state_reg == ST_WRITE);
+
+  // STORE PORT
+  assign sreq_valid = read_valid || ((state_reg == ST_WRITE) && out_valid);
+  assign sreq_write = (state_reg == ST_WRITE);
+  assign sreq_addr  = (state_reg == ST_WRITE) ? {ctx_reg, dst_reg + {{(OFFSET_W - LW) {1'b0}}, wr_done_reg}}
+                                            : {ctx_reg, slot_base + {{(OFFSET_W - LW) {1'b0}}, word_reg}};
+  assign sreq_wdata = (state_reg == ST_WRITE) ? out_data : {WW{1'b0}};
+
+  // RESULT RESIDUE
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      out_word_valid_reg   <= 1'b0;
+      out_word_reg         <= {WW{1'b0}};
+      out_digits_valid_reg <= 1'b0;
+      out_digits_reg       <= {DIGIT_W{1'b0}};
+      acc_out_reg          <= {ACC_W{1'b0}};
+    end else begin
+      out_word_valid_reg   <= write_fire;
+      out_word_reg         <= out_data;
+      out_digits_valid_reg <= out_word_valid_reg;
+      out_digits_reg       <= digit_sum(out_word_reg);
+      if (out_digits_valid_reg) begin
+        acc_out_reg <= acc_out_reg + {{DIGIT_PAD{1'b0}}, out_digits_reg};
+      end
+    end
+  end
+
+  // Fold twice to 16 bits, add or subtract the M term, then compare.
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      fold_in_reg  <= {(RES_W + 2) {1'b0}};
+      fold_m_reg   <= {(RES_W + 2) {1'b0}};
+      fold_out_reg <= {(RES_W + 2) {1'b0}};
+      expected_reg <= {RES_W{1'b0}};
+      det_reg      <= 1'b0;
+    end else if (state_reg == ST_CHECK) begin
+      if (check_reg == CHECK_FOLD) begin
+        fold_in_reg  <= {2'b00, acc_in_reg[15:0]} + {8'd0, acc_in_reg[ACC_W-1:16]};
+        fold_m_reg   <= {2'b00, acc_m_reg[15:0]} + {8'd0, acc_m_reg[ACC_W-1:16]};
+        fold_out_reg <= {2'b00, acc_out_reg[15:0]} + {8'd0, acc_out_reg[ACC_W-1:16]};
+      end else if (check_reg == CHECK_FOLD + 1'b1) begin
+        fold_in_reg  <= {2'b00, fold_in_reg[15:0]} + {16'd0, fold_in_reg[RES_W+1:RES_W]};
+        fold_m_reg   <= {2'b00, fold_m_reg[15:0]} + {16'd0, fold_m_reg[RES_W+1:RES_W]};
+        fold_out_reg <= {2'b00, fold_out_reg[15:0]} + {16'd0, fold_out_reg[RES_W+1:RES_W]};
+      end
+      if (!sel_reg) expected_reg <= fold_in_reg[RES_W-1:0];
+      else if (op_modsub) expected_reg <= res_add(fold_in_reg[RES_W-1:0], fold_m_reg[RES_W-1:0]);
+      else expected_reg <= res_add(fold_in_reg[RES_W-1:0], ~fold_m_reg[RES_W-1:0]);
+      det_reg <= (op_finsub || op_modadd || op_modsub || op_copy) && !res_equal(
+          expected_reg, fold_out_reg[RES_W-1:0]
+      );
+    end
+  end
+
+  // RESPONSE
+  assign rsp_valid                           = (state_reg == ST_RESP);
+  assign rsp_ctx                             = ctx_reg;
+  assign rsp_det                             = det_reg || !supported;
+  assign rsp_flags[`OZP_AF_ZERO]             = op_check && flag_zero_reg;
+  assign rsp_flags[`OZP_AF_ODD]              = op_check && flag_odd_reg;
+  assign rsp_flags[`OZP_AF_TOPNZ]            = op_check && flag_topnz_reg;
+  assign rsp_flags[`OZP_AF_SMALL]            = op_check && flag_low_small_reg && flag_high_zero_reg;
+  assign rsp_flags[`OZP_AF_LT]               = op_cmp && !carry1_reg;
+  assign rsp_flags[`OZP_AF_W-1:`OZP_AF_LT+1] = {(`OZP_AF_W - `OZP_AF_LT - 1) {1'b0}};
+
+endmodule

@@ -1,0 +1,237 @@
+// Pool, watchdog and detection state of one job context.
+`include "ozp_defs.vh"
+
+module ozp_fault_ctx (
+    input  wire        clk,
+    input  wire        rst_n,
+    // pool
+    input  wire        alloc,
+    input  wire        release_ctx,
+    output wire        clean,
+    output wire        scrub_req,
+    input  wire        scrub_done,
+    // watchdog
+    input  wire        wd_start,
+    input  wire [31:0] wd_bound,
+    input  wire [31:0] wd_allow,
+    input  wire        wd_count_en,
+    input  wire        dma_burst,
+    // detections
+    input  wire        abort_job,
+    input  wire        det_ecc,
+    input  wire        det_range,
+    input  wire        det_residue,
+    input  wire        det_verify,
+    // drain and release
+    input  wire        st_released,
+    input  wire        seq_drained,
+    input  wire        dma_busy,
+    input  wire        rel_req,
+    output wire        rel_grant,
+    output wire        stop,
+    output wire        end_job,
+    output wire [ 7:0] end_status,
+    // counted detections
+    output wire        ev_residue,
+    output wire        ev_range,
+    output wire        ev_verify,
+    output wire        ev_wdog,
+    output wire        ev_fault
+);
+
+  // POOL STATES
+  localparam POOL_W = 2;
+  localparam [POOL_W-1:0] POOL_DIRTY = 2'd0;
+  localparam [POOL_W-1:0] POOL_SCRUB = 2'd1;
+  localparam [POOL_W-1:0] POOL_CLEAN = 2'd2;
+  localparam [POOL_W-1:0] POOL_BUSY = 2'd3;
+
+  // JOB STATES
+  // A retry will leave JOB_STOP for a restart state, not JOB_END, on a first failed attempt.
+  localparam JOB_W = 3;
+  localparam [JOB_W-1:0] JOB_IDLE = 3'd0;  // no job started
+  localparam [JOB_W-1:0] JOB_RUN = 3'd1;  // detections acted on
+  localparam [JOB_W-1:0] JOB_STOP = 3'd2;  // waiting for the drain
+  localparam [JOB_W-1:0] JOB_OUT = 3'd3;  // result released
+  localparam [JOB_W-1:0] JOB_END = 3'd4;  // ended, waiting for release
+
+  reg  [POOL_W-1:0] pool_reg;
+  reg  [POOL_W-1:0] pool_next;
+  reg               scrub_req_reg;
+  reg  [ JOB_W-1:0] job_reg;
+  reg  [ JOB_W-1:0] job_next;
+  reg  [       7:0] status_reg;
+  reg  [       7:0] status_next;
+  reg               stop_seen_reg;  // stop visible to the sequencer
+  reg               abort_pending_reg;
+  reg               granted_reg;
+  reg               grant_reg;
+  reg               end_reg;
+  reg  [      31:0] count_reg;
+  reg  [      31:0] bound_reg;
+  reg               expired_reg;
+  reg  [       4:0] ev_reg;
+
+  wire              running;
+  wire              listening;
+  wire              abort_hit;
+  wire              fault_hit;
+  wire              any_hit;
+  wire              drain_ok;
+  wire [      32:0] bound_sum;
+
+  // POOL
+  always @(*) begin
+    pool_next = pool_reg;
+    case (pool_reg)
+      POOL_DIRTY: pool_next = POOL_SCRUB;
+      POOL_SCRUB: if (scrub_done) pool_next = POOL_CLEAN;
+      POOL_CLEAN: if (alloc) pool_next = POOL_BUSY;
+      default:    if (release_ctx) pool_next = POOL_DIRTY;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pool_reg      <= POOL_DIRTY;
+      scrub_req_reg <= 1'b0;
+    end else begin
+      pool_reg      <= pool_next;
+      scrub_req_reg <= (pool_reg == POOL_DIRTY);
+    end
+  end
+
+  assign clean     = (pool_reg == POOL_CLEAN);
+  assign scrub_req = scrub_req_reg;
+
+  // DETECTIONS
+  // A detection in the cycle of st_released is dropped, because the DMA has
+  // already sampled ctx_drop low for that AW.
+  assign running   = (job_reg == JOB_RUN) && !st_released;
+  assign listening = running || (job_reg == JOB_STOP);
+  assign abort_hit = abort_job || abort_pending_reg;
+  assign fault_hit = det_ecc || det_range || det_residue || det_verify || expired_reg;
+  assign any_hit   = abort_hit || fault_hit;
+  assign drain_ok  = stop_seen_reg && seq_drained && !dma_busy;
+
+  // JOB
+  always @(*) begin
+    job_next    = job_reg;
+    status_next = status_reg;
+    case (job_reg)
+      JOB_IDLE: begin
+        if (wd_start) begin
+          job_next    = JOB_RUN;
+          status_next = `OZP_ST_OK;
+        end
+      end
+      JOB_RUN: begin
+        if (st_released) begin
+          job_next = JOB_OUT;
+        end else if (any_hit) begin
+          job_next = JOB_STOP;
+          if (abort_hit) status_next = `OZP_ST_ABORTED;
+          else if (det_ecc) status_next = `OZP_ST_FAULT_ECC;
+          else if (det_range) status_next = `OZP_ST_FAULT_RANGE;
+          else if (det_residue) status_next = `OZP_ST_FAULT_RESIDUE;
+          else if (det_verify) status_next = `OZP_ST_FAULT_VERIFY;
+          else status_next = `OZP_ST_FAULT_WATCHDOG;
+        end
+      end
+      JOB_STOP: begin
+        // An abort during the drain wins over the fault, so the job is not restarted.
+        if (abort_hit) status_next = `OZP_ST_ABORTED;
+        if (drain_ok) job_next = JOB_END;
+      end
+      default: ;
+    endcase
+    if (release_ctx) job_next = JOB_IDLE;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_reg           <= JOB_IDLE;
+      status_reg        <= `OZP_ST_OK;
+      stop_seen_reg     <= 1'b0;
+      abort_pending_reg <= 1'b0;
+      end_reg           <= 1'b0;
+    end else begin
+      job_reg       <= job_next;
+      status_reg    <= status_next;
+      stop_seen_reg <= (job_reg == JOB_STOP) && (job_next == JOB_STOP);
+      end_reg       <= (job_reg == JOB_STOP) && drain_ok && !release_ctx;
+
+      // An abort before the sequencer has started the job is held until wd_start.
+      if (release_ctx || (job_reg != JOB_IDLE)) begin
+        abort_pending_reg <= 1'b0;
+      end else if (abort_job && (pool_reg == POOL_BUSY)) begin
+        abort_pending_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign stop       = (job_reg == JOB_STOP);
+  assign end_job    = end_reg;
+  assign end_status = status_reg;
+
+  // RESULT RELEASE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_reg   <= 1'b0;
+      granted_reg <= 1'b0;
+    end else begin
+      grant_reg <= running && !any_hit && rel_req && !granted_reg;
+      if (job_reg == JOB_IDLE) begin
+        granted_reg <= 1'b0;
+      end else if (running && !any_hit && rel_req) begin
+        granted_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign rel_grant = grant_reg;
+
+  // WATCHDOG
+  assign bound_sum = {1'b0, bound_reg} + {1'b0, wd_allow};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg   <= 32'd0;
+      bound_reg   <= 32'd0;
+      expired_reg <= 1'b0;
+    end else begin
+      if (wd_start && (job_reg == JOB_IDLE)) begin
+        count_reg <= 32'd0;
+        bound_reg <= wd_bound;
+      end else begin
+        if ((job_reg == JOB_RUN) && wd_count_en && !expired_reg) begin
+          count_reg <= count_reg + 32'd1;
+        end
+        if (dma_burst) begin
+          bound_reg <= bound_sum[32] ? 32'hffff_ffff : bound_sum[31:0];
+        end
+      end
+      expired_reg <= (job_reg == JOB_RUN) && (count_reg > bound_reg);
+    end
+  end
+
+  // EVENTS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_reg <= 5'd0;
+    end else begin
+      ev_reg[0] <= listening && det_residue;
+      ev_reg[1] <= listening && det_range;
+      ev_reg[2] <= listening && det_verify;
+      ev_reg[3] <= running && expired_reg;
+      ev_reg[4] <= running && fault_hit && !abort_hit;
+    end
+  end
+
+  assign ev_residue = ev_reg[0];
+  assign ev_range   = ev_reg[1];
+  assign ev_verify  = ev_reg[2];
+  assign ev_wdog    = ev_reg[3];
+  assign ev_fault   = ev_reg[4];
+
+endmodule
