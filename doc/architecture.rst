@@ -142,6 +142,11 @@ Scrub of context *c* is started by a ``scrub_req[c]`` pulse and ends with a
 code. Both banks are scrubbed in parallel (2,048 cycles at the least).
 ``ded_ctx[c]`` pulses in the cycle a double-bit error is returned for a read of
 context *c* and ``ev_sec_cnt`` gives the number of corrected reads in the cycle.
+``scrub_done[c]`` follows ``scrub_req[c]`` by at least 2,049 and at most 12,289
+cycles. No port is granted while ``rst_n`` is low. A syndrome that matches no
+column is reported as a double-bit error. A context can be accessed while it is
+scrubbed, and the order between such an access and the scrub is free (a read
+returns the old word or zero).
 
 Descriptor and completion (rings to DMA)
 ----------------------------------------
@@ -189,6 +194,9 @@ ALU operations (sequencer to ALU)
 ---------------------------------
 
 ``alu_req`` {op, ctx, len, arg, x, y, m, dst} is accepted when the ALU is idle.
+The context bits of x, y, m and dst are replaced by ``ctx``. The working buffer
+is wiped after every operation that used it (130 cycles after the response, with
+``alu_req_ready`` low meanwhile) and after reset.
 ``alu_rsp_valid`` pulses when the operation has ended and its store writes have
 been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det`` (residue check of the
 result failed). Every operation takes a time that depends only on ``op``,
