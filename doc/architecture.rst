@@ -87,7 +87,10 @@ Buses between units
 ===================
 
 Every request channel is valid/ready. A requester holds its payload stable from
-the cycle it raises valid until the handshake. Pulses last one cycle.
+the cycle it raises valid until the handshake. The one exception is a slot's
+command channel, whose valid may drop without a handshake in the cycle the
+sequencer pulses that slot's ``flush``, because the flush discards the command.
+Pulses last one cycle.
 
 Store port
 ----------

@@ -176,7 +176,9 @@ module ozp_regs #(
 
   assign s_axil_awready = rst_n & ~aw_full_reg;
   assign s_axil_wready = rst_n & ~w_full_reg;
-  assign s_axil_bvalid = bvalid_reg;
+  // Response valids and irq are gated so that they are low from the first
+  // cycle of reset, before the flops have seen a reset edge.
+  assign s_axil_bvalid = rst_n & bvalid_reg;
   assign s_axil_bresp = RESP_OKAY;
 
   assign aw_take = s_axil_awvalid & s_axil_awready;
@@ -256,7 +258,7 @@ module ozp_regs #(
 
   assign int_events   = {ev_fault, ev_err, ev_comp};
   assign int_enable   = {fault_ie_reg, ring_ie, ring_ie};
-  assign irq          = |(int_status_reg & int_enable);
+  assign irq          = rst_n & (|(int_status_reg & int_enable));
 
   assign cfg_enable   = ctrl_enable_reg;
   assign cfg_wd_allow = wd_allow_reg;
@@ -493,7 +495,7 @@ module ozp_regs #(
   integer          k;
 
   assign s_axil_arready  = rst_n & ~rd_addr_valid_reg & ~rd_sel_valid_reg & ~rvalid_reg;
-  assign s_axil_rvalid   = rvalid_reg;
+  assign s_axil_rvalid   = rst_n & rvalid_reg;
   assign s_axil_rdata    = rdata_reg;
   assign s_axil_rresp    = RESP_OKAY;
 
