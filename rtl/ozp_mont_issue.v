@@ -1,0 +1,320 @@
+// Row issue of a chain slot: quotient factors, row parameters and the first row's B stream.
+`include "ozp_defs.vh"
+
+module ozp_mont_issue #(
+    parameter NUM_PE = 8,
+    parameter PE_W   = 3,
+    parameter PRM_W  = 138
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  active,
+    input wire [`OZP_LEN_W-1:0] len,
+    input wire [          63:0] nprime,
+    input wire                  chain_ready,
+
+    // PRODUCT PROGRESS
+    input wire [           2:0] cnt_loaded,
+    input wire [           2:0] cnt_rstart,
+    input wire [           2:0] cnt_rdone,
+    input wire [           2:0] cnt_written,
+    input wire [`OZP_LEN_W-1:0] res_idx,
+    input wire                  res_take,
+    input wire                  res_first,
+    input wire [          63:0] res_t,
+
+    // PRODUCT TO ISSUE
+    input wire [1:0] prod_asrc,
+    input wire       prod_akeep,
+    input wire       prod_abank,
+    input wire [1:0] prod_bsrc,
+    input wire       prod_bbank,
+    input wire       prod_plain,
+
+    // BUFFER READ DATA
+    input wire [63:0] a_rd_data,
+    input wire [63:0] b_rd_data,
+    input wire [63:0] ra_rd_data,
+    input wire [63:0] rb_rd_data,
+    input wire [63:0] mod_rd_data,
+
+    // ISSUE STATE
+    output wire [2:0] cnt_issued,
+    output wire [1:0] issue_idx,
+    output wire [1:0] is_asrc,
+    output wire       is_akeep,
+    output wire       is_abank,
+    output wire [1:0] is_bsrc,
+    output wire       is_bbank,
+    output wire       is_parity,
+
+    // BUFFER READS AND RESULT COPY
+    output wire                  row_read,
+    output wire [`OZP_LEN_W-1:0] rd_rows,
+    output wire                  row_copy,
+    output wire [`OZP_LEN_W-1:0] row_copy_idx,
+    output wire [          63:0] row_copy_data,
+    output wire                  b_rd_en,
+    output wire [`OZP_LEN_W-1:0] b_rd_idx,
+    output wire [`OZP_LEN_W-1:0] inj_idx,
+
+    // ROW PARAMETERS
+    output wire             prm_valid,
+    input  wire             prm_ready,
+    output wire [ PE_W-1:0] prm_pe,
+    output wire [PRM_W-1:0] prm_data,
+
+    // FIRST ROW
+    output wire        inj_req,
+    input  wire        inj_start,
+    input  wire        inj_rd,
+    output wire [63:0] inj_b,
+    output wire [63:0] inj_n
+);
+
+  localparam LW = `OZP_LEN_W;
+  localparam CW = 3;
+  localparam integer PE_LAST = NUM_PE - 1;
+  localparam QUEUE_DEPTH = 4;
+
+  // Issue states
+  localparam IS_IDLE = 3'd0;
+  localparam IS_B0 = 3'd1;
+  localparam IS_B0_DATA = 3'd2;
+  localparam IS_M0 = 3'd3;
+  localparam IS_ROWS = 3'd4;
+
+  // Row parameter fields
+  localparam P_A = 0;
+  localparam P_V = 64;
+  localparam P_PLAIN = 128;
+  localparam P_RESULT = 129;
+  localparam P_PARITY = 130;
+  localparam P_ROW = 131;
+
+  reg  [   CW-1:0] cnt_issued_reg;
+  wire [   LW-1:0] len_last;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             pf_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [      2:0] is_state_reg;
+  reg  [      1:0] is_asrc_reg;
+  reg              is_akeep_reg;
+  reg              is_abank_reg;
+  reg  [      1:0] is_bsrc_reg;
+  reg              is_bbank_reg;
+  reg              is_plain_reg;
+  reg              is_parity_reg;
+  reg  [     63:0] m0_reg;
+  reg  [   LW-1:0] rd_rows_reg;
+  reg  [   LW-1:0] pushed_rows_reg;
+  reg  [ PE_W-1:0] pe_idx_reg;
+  reg              inj_started_reg;
+  reg  [   LW-1:0] inj_idx_reg;
+  reg              inj_one_reg;
+  reg              row_valid1_reg;
+  reg  [   LW-1:0] row_idx1_reg;
+  reg              row_valid2_reg;
+  reg  [   LW-1:0] row_idx2_reg;
+  reg  [     63:0] row_a2_reg;
+  wire             issue_go;
+  wire [   LW-1:0] prev_avail;
+  wire             b0_ready;
+  wire             inj_ok;
+  wire [     63:0] row_a1;
+  wire [     63:0] b0_word;
+  wire [     63:0] mul_a;
+  wire [     63:0] mul_b;
+  wire [     63:0] mul_p;
+  wire             pf_valid;
+  wire [PRM_W-1:0] prm_word;
+  wire [PRM_W-1:0] pf_data;
+  wire [      2:0] pf_count;
+  wire             pf_pop;
+  wire             pf_push;
+  wire             prm_take;
+  wire             b0_fast;
+  wire             issue_end;
+
+
+  assign len_last = len - 1'b1;
+
+  // ISSUE
+  // Row parameters of a product are pushed while the previous product still
+  // runs, as far as its operands are readable. RESULT and PREV words become
+  // readable as the previous result streams in. The first row enters the
+  // ring once the previous result has begun, so the rows of a slot reach
+  // every element in product order.
+  assign issue_go   = active && (is_state_reg == IS_IDLE) && chain_ready &&
+                      (cnt_loaded != cnt_issued_reg);
+  assign prev_avail = (cnt_rdone == cnt_issued_reg) ? len :
+                      (cnt_rstart == cnt_issued_reg) ? res_idx : {LW{1'b0}};
+  assign b0_ready = (is_bsrc_reg != `OZP_BSRC_PREV) || (prev_avail != {LW{1'b0}});
+  assign inj_ok = (cnt_rstart == cnt_issued_reg) && ((cnt_issued_reg - cnt_written) <= 3'd1);
+
+  // The previous result's word 0 is taken from the tap as it arrives
+  assign b0_fast   = (is_state_reg == IS_B0) && (is_bsrc_reg == `OZP_BSRC_PREV) &&
+                     (prev_avail == {LW{1'b0}}) && res_take && res_first;
+
+  assign row_read  = ((is_state_reg == IS_ROWS) || (is_state_reg == IS_M0)) &&
+                     (rd_rows_reg != len) &&
+                     ((is_asrc_reg != `OZP_ASRC_RESULT) || (rd_rows_reg < prev_avail)) &&
+                     ({1'b0, pf_count} + {3'd0, row_valid1_reg} + {3'd0, row_valid2_reg} <
+                      QUEUE_DEPTH);
+  assign row_a1    = (is_asrc_reg == `OZP_ASRC_RESULT) ? ra_rd_data :
+                     (is_asrc_reg == `OZP_ASRC_ONE) ? {63'd0, (row_idx1_reg == {LW{1'b0}})} :
+                     a_rd_data;
+  assign b0_word   = (is_bsrc_reg == `OZP_BSRC_PREV) ? rb_rd_data :
+                     (is_bsrc_reg == `OZP_BSRC_STAGE) ? b_rd_data : 64'd1;
+  assign mul_a = b0_fast ? res_t : (is_state_reg == IS_B0_DATA) ? b0_word : row_a1;
+  assign mul_b = (b0_fast || (is_state_reg == IS_B0_DATA)) ? nprime : m0_reg;
+
+  // q = t0*n' + a*(b0*n') mod 2^64, so each row gets a*(b0*n') ahead
+  ozp_mul64_lo u_vmul (
+      .clk(clk),
+      .a  (mul_a),
+      .b  (mul_b),
+      .p  (mul_p)
+  );
+
+  // The parameter queue is bypassed while empty
+  assign prm_take = prm_valid && prm_ready;
+  assign pf_pop = active && pf_valid && prm_ready;
+  assign pf_push = row_valid2_reg && (pf_valid || !prm_ready);
+  assign issue_end = (is_state_reg == IS_ROWS) && (pushed_rows_reg == len) && (inj_idx_reg == len);
+
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      is_state_reg    <= IS_IDLE;
+      cnt_issued_reg  <= {CW{1'b0}};
+      rd_rows_reg     <= {LW{1'b0}};
+      pushed_rows_reg <= {LW{1'b0}};
+      pe_idx_reg      <= {PE_W{1'b0}};
+      inj_started_reg <= 1'b0;
+      inj_idx_reg     <= {LW{1'b0}};
+      row_valid1_reg  <= 1'b0;
+      row_valid2_reg  <= 1'b0;
+      is_asrc_reg     <= 2'd0;
+      is_akeep_reg    <= 1'b0;
+      is_abank_reg    <= 1'b0;
+      is_bsrc_reg     <= 2'd0;
+      is_bbank_reg    <= 1'b0;
+      is_plain_reg    <= 1'b0;
+      is_parity_reg   <= 1'b0;
+    end else begin
+      row_valid1_reg <= row_read;
+      row_valid2_reg <= row_valid1_reg;
+      if (row_read) begin
+        rd_rows_reg <= rd_rows_reg + 1'b1;
+      end
+      case (is_state_reg)
+        IS_IDLE: begin
+          if (issue_go) begin
+            is_state_reg    <= IS_B0;
+            is_asrc_reg     <= prod_asrc;
+            is_akeep_reg    <= prod_akeep;
+            is_abank_reg    <= prod_abank;
+            is_bsrc_reg     <= prod_bsrc;
+            is_bbank_reg    <= prod_bbank;
+            is_plain_reg    <= prod_plain;
+            is_parity_reg   <= issue_idx[0];
+            rd_rows_reg     <= {LW{1'b0}};
+            pushed_rows_reg <= {LW{1'b0}};
+            pe_idx_reg      <= {PE_W{1'b0}};
+            inj_started_reg <= 1'b0;
+            inj_idx_reg     <= {LW{1'b0}};
+          end
+        end
+        IS_B0: begin
+          if (b0_fast) begin
+            is_state_reg <= IS_M0;
+          end else if (b0_ready) begin
+            is_state_reg <= IS_B0_DATA;
+          end
+        end
+        IS_B0_DATA: is_state_reg <= IS_M0;
+        IS_M0:      is_state_reg <= IS_ROWS;
+        default: begin
+          if (prm_take) begin
+            pushed_rows_reg <= pushed_rows_reg + 1'b1;
+            pe_idx_reg      <= (pe_idx_reg == PE_LAST[PE_W-1:0]) ? {PE_W{1'b0}} : pe_idx_reg + 1'b1;
+          end
+          if (inj_start) begin
+            inj_started_reg <= 1'b1;
+          end
+          if (inj_rd) begin
+            inj_idx_reg <= inj_idx_reg + 1'b1;
+          end
+          if (issue_end) begin
+            is_state_reg   <= IS_IDLE;
+            cnt_issued_reg <= cnt_issued_reg + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_state_reg == IS_M0) begin
+      m0_reg <= mul_p;
+    end
+    row_idx1_reg <= rd_rows_reg;
+    row_idx2_reg <= row_idx1_reg;
+    row_a2_reg   <= row_a1;
+    inj_one_reg  <= (inj_idx_reg == {LW{1'b0}});
+  end
+
+  assign prm_word[P_A+:64]   = row_a2_reg;
+  assign prm_word[P_V+:64]   = mul_p;
+  assign prm_word[P_PLAIN]   = is_plain_reg;
+  assign prm_word[P_RESULT]  = (row_idx2_reg == len_last);
+  assign prm_word[P_PARITY]  = is_parity_reg;
+  assign prm_word[P_ROW+:LW] = row_idx2_reg;
+
+  ozp_fifo #(
+      .WIDTH(PRM_W),
+      .DEPTH(QUEUE_DEPTH),
+      .AW   (2)
+  ) u_prm_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (!active),
+      .in_valid (pf_push),
+      .in_ready (pf_in_ready),
+      .in_data  (prm_word),
+      .out_valid(pf_valid),
+      .out_ready(pf_pop),
+      .out_data (pf_data),
+      .count    (pf_count)
+  );
+
+  assign prm_valid = active && (pf_valid || row_valid2_reg);
+  assign prm_pe = pe_idx_reg;
+  assign prm_data = pf_valid ? pf_data : prm_word;
+  // Row 0 reaches element 0 two cycles after the start, so its parameters
+  // may still be on their way in the start cycle.
+  assign inj_req   = active && (is_state_reg == IS_ROWS) && !inj_started_reg && inj_ok &&
+                     ((pushed_rows_reg != {LW{1'b0}}) || prm_take);
+  assign inj_b     = (is_bsrc_reg == `OZP_BSRC_PREV) ? rb_rd_data :
+                     (is_bsrc_reg == `OZP_BSRC_STAGE) ? b_rd_data : {63'd0, inj_one_reg};
+  assign inj_n = mod_rd_data;
+  assign b_rd_en = ((is_state_reg == IS_B0) && b0_ready) || inj_rd;
+  assign b_rd_idx = (is_state_reg == IS_B0) ? {LW{1'b0}} : inj_idx_reg;
+
+
+  assign cnt_issued = cnt_issued_reg;
+  assign issue_idx = cnt_issued_reg[1:0];
+  assign is_asrc = is_asrc_reg;
+  assign is_akeep = is_akeep_reg;
+  assign is_abank = is_abank_reg;
+  assign is_bsrc = is_bsrc_reg;
+  assign is_bbank = is_bbank_reg;
+  assign is_parity = is_parity_reg;
+  assign rd_rows = rd_rows_reg;
+  assign row_copy = row_valid1_reg && (is_asrc_reg == `OZP_ASRC_RESULT);
+  assign row_copy_idx = row_idx1_reg;
+  assign row_copy_data = row_a1;
+  assign inj_idx = inj_idx_reg;
+
+endmodule

@@ -1,0 +1,400 @@
+// Montgomery array processing element, one CIOS row at a time, one column per cycle.
+`include "ozp_defs.vh"
+
+module ozp_mont_pe #(
+    parameter PRM_W = 138
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [   `OZP_NUM_SLOT-1:0] kill,
+    input wire [`OZP_NUM_SLOT*64-1:0] nprime,
+
+    // ROW PARAMETERS
+    input  wire [      `OZP_NUM_SLOT-1:0] prm_valid,
+    output wire [      `OZP_NUM_SLOT-1:0] prm_ready,
+    input  wire [`OZP_NUM_SLOT*PRM_W-1:0] prm_data,
+
+    // COLUMN BEATS IN
+    input wire        in_valid,
+    input wire        in_slot,
+    input wire        in_first,
+    input wire        in_last,
+    input wire        in_result,
+    input wire [63:0] in_b,
+    input wire [63:0] in_n,
+    input wire [63:0] in_t,       // two cycles after its beat
+
+    // COLUMN BEATS OUT
+    output wire        out_valid,
+    output wire        out_slot,
+    output wire        out_first,
+    output wire        out_last,
+    output wire        out_result,
+    output wire [63:0] out_b,
+    output wire [63:0] out_n,
+    output wire [63:0] out_t,
+
+    // WHOLE BEAT AT WORD TIME
+    output wire        word_valid,
+    output wire        word_slot,
+    output wire        word_first,
+    output wire        word_last,
+    output wire        word_result,
+    output wire [63:0] word_b,
+    output wire [63:0] word_n,
+
+    // ROW EVENTS
+    output wire                  ev_valid,
+    output wire                  ev_slot,
+    output wire                  ev_parity,
+    output wire [`OZP_LEN_W-1:0] ev_row,
+    output wire [          63:0] ev_q,
+    output wire [          63:0] ev_low,
+
+    output wire                     busy,
+    output wire [`OZP_NUM_SLOT-1:0] holds
+);
+
+  localparam NS = `OZP_NUM_SLOT;
+  localparam LW = `OZP_LEN_W;
+  localparam LAST_STAGE = 6;
+
+  // Parameter fields
+  localparam P_A = 0;
+  localparam P_V = 64;
+  localparam P_PLAIN = 128;
+  localparam P_RESULT = 129;
+  localparam P_PARITY = 130;
+  localparam P_ROW = 131;
+
+  // Beat flags carried down the pipeline
+  localparam M_VALID = 0;
+  localparam M_SLOT = 1;
+  localparam M_FIRST = 2;
+  localparam M_LAST = 3;
+  localparam M_RESULT = 4;
+  localparam M_PLAIN = 5;
+  localparam META_W = 6;
+
+  wire    [ PRM_W-1:0] fifo_data        [      0:NS-1];
+  wire    [    NS-1:0] fifo_valid;
+  wire    [    NS-1:0] fifo_pop;
+  wire    [ PRM_W-1:0] prm;
+
+  wire                 take;
+  wire                 start;
+  wire                 killed;
+  wire    [      63:0] a_cur;
+  wire                 plain_cur;
+  wire                 result_cur;
+
+  reg     [      63:0] a_row_reg;
+  reg                  plain_row_reg;
+  reg                  result_row_reg;
+
+  reg     [META_W-1:0] meta_reg         [1:LAST_STAGE];
+  reg     [      63:0] b_reg            [1:LAST_STAGE];
+  reg     [      63:0] n_reg            [1:LAST_STAGE];
+
+  reg     [      63:0] v1_reg;
+  reg     [      63:0] v2_reg;
+  reg     [      63:0] v3_reg;
+  reg                  parity1_reg;
+  reg                  parity2_reg;
+  reg                  parity3_reg;
+  reg     [    LW-1:0] row1_reg;
+  reg     [    LW-1:0] row2_reg;
+  reg     [    LW-1:0] row3_reg;
+
+  wire    [     127:0] ab_sum;
+  wire    [     127:0] ab_carry;
+  reg     [     127:0] ab_sum_reg;
+  reg     [     127:0] ab_carry_reg;
+
+  wire    [      65:0] low_sum;
+  wire    [      64:0] high_sum;
+  wire    [      63:0] t_np;
+  reg     [      65:0] low3_reg;
+  reg     [      64:0] high3_reg;
+  reg     [      64:0] high_prev_reg;
+  reg                  tail_pending_reg;
+
+  wire                 quot_second;
+  wire    [      63:0] quot_a;
+  wire    [      63:0] quot_b;
+  wire    [     127:0] quot_sum;
+  wire    [     127:0] quot_carry;
+  wire    [      63:0] q_next;
+  wire    [       2:0] carry_u;
+  reg     [      63:0] q_reg;
+  reg     [       2:0] carry_u_reg;
+  reg     [      63:0] neg_reg;
+  reg     [      66:0] x4_reg;
+  reg                  tail4_reg;
+  reg                  after_first_reg;
+
+  wire    [     127:0] qn_sum;
+  wire    [     127:0] qn_carry;
+  wire                 second;
+  wire    [      63:0] col_high_sum;
+  wire    [      64:0] col_high_carry;
+  wire    [       3:0] col_carry;
+  reg     [      64:0] qn_high_reg;
+  reg     [       3:0] col_carry_reg;
+  reg     [      67:0] col_sum;
+  reg     [      63:0] word_reg;
+
+  reg                  ev_valid_reg;
+  reg                  ev_slot_reg;
+  reg                  ev_parity_reg;
+  reg     [    LW-1:0] ev_row_reg;
+  reg     [      63:0] ev_q_reg;
+  reg     [      63:0] ev_low_reg;
+
+  reg     [    NS-1:0] holds_next;
+  integer              st;
+
+  // PARAMETER QUEUES
+  genvar s;
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_prm
+      wire [1:0] unused_count;  // occupancy is not needed here
+      ozp_fifo #(
+          .WIDTH(PRM_W),
+          .DEPTH(2),
+          .AW   (1)
+      ) u_prm_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (kill[s]),
+          .in_valid (prm_valid[s]),
+          .in_ready (prm_ready[s]),
+          .in_data  (prm_data[s*PRM_W+:PRM_W]),
+          .out_valid(fifo_valid[s]),
+          .out_ready(fifo_pop[s]),
+          .out_data (fifo_data[s]),
+          .count    (unused_count)
+      );
+      assign fifo_pop[s] = start && !killed && (in_slot == s);
+    end
+  endgenerate
+
+  // STAGE 0, ROW START AND A*B TILES
+  // A row of a flushed slot, or one whose parameters are missing, is marked
+  // as a result row so that it leaves the ring at the next element. A missing
+  // parameter then shows up as a short product in the length check.
+  assign take       = in_valid && !in_result;
+  assign start      = take && in_first;
+  assign killed     = kill[in_slot] || !fifo_valid[in_slot];
+  assign prm        = fifo_data[in_slot];
+  assign a_cur      = !start ? a_row_reg : (killed ? 64'd0 : prm[P_A+:64]);
+  assign plain_cur  = !start ? plain_row_reg : (!killed && prm[P_PLAIN]);
+  assign result_cur = !start ? result_row_reg : (killed || prm[P_RESULT]);
+  assign busy       = take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plain_row_reg  <= 1'b0;
+      result_row_reg <= 1'b0;
+    end else if (start) begin
+      plain_row_reg  <= plain_cur;
+      result_row_reg <= result_cur;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      a_row_reg <= a_cur;
+    end
+  end
+
+  ozp_mul64 u_ab (
+      .clk  (clk),
+      .a    (a_cur),
+      .b    (in_b),
+      .sum  (ab_sum),
+      .carry(ab_carry)
+  );
+
+  // PIPELINE FLAGS AND OPERANDS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (st = 1; st <= LAST_STAGE; st = st + 1) begin
+        meta_reg[st] <= {META_W{1'b0}};
+      end
+    end else begin
+      meta_reg[1] <= {plain_cur, result_cur, in_last, in_first, in_slot, take};
+      for (st = 2; st <= LAST_STAGE; st = st + 1) begin
+        meta_reg[st] <= meta_reg[st-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    b_reg[1] <= in_b;
+    n_reg[1] <= in_n;
+    for (st = 2; st <= LAST_STAGE; st = st + 1) begin
+      b_reg[st] <= b_reg[st-1];
+      n_reg[st] <= n_reg[st-1];
+    end
+    v1_reg      <= prm[P_V+:64];
+    v2_reg      <= v1_reg;
+    v3_reg      <= v2_reg;
+    parity1_reg <= prm[P_PARITY];
+    parity2_reg <= parity1_reg;
+    parity3_reg <= parity2_reg;
+    row1_reg    <= prm[P_ROW+:LW];
+    row2_reg    <= row1_reg;
+    row3_reg    <= row2_reg;
+  end
+
+  // STAGE 1, A*B COMPRESS
+  always @(posedge clk) begin
+    ab_sum_reg   <= ab_sum;
+    ab_carry_reg <= ab_carry;
+  end
+
+  // STAGE 2, T WORD ARRIVES, T0*N' TILES
+  // The quotient multiplier takes t0*n' of a row here and q*n0 of the same
+  // row two cycles later. Rows of two words are followed by an idle cycle at
+  // the ring entry, so the two uses never meet.
+  assign low_sum     = {2'b00, in_t} + {2'b00, ab_sum_reg[63:0]} + {2'b00, ab_carry_reg[63:0]};
+  assign high_sum    = {1'b0, ab_sum_reg[127:64]} + {1'b0, ab_carry_reg[127:64]};
+  assign t_np        = nprime[meta_reg[2][M_SLOT]*64+:64];
+  assign quot_second = meta_reg[4][M_VALID] && meta_reg[4][M_FIRST];
+  assign quot_a      = quot_second ? q_reg : in_t;
+  assign quot_b      = quot_second ? n_reg[4] : t_np;
+
+  ozp_mul64 u_quot (
+      .clk  (clk),
+      .a    (quot_a),
+      .b    (quot_b),
+      .sum  (quot_sum),
+      .carry(quot_carry)
+  );
+
+  always @(posedge clk) begin
+    low3_reg  <= low_sum;
+    high3_reg <= high_sum;
+  end
+
+  // STAGE 3, QUOTIENT, COLUMN PRE-SUM AND Q*N TILES
+  // Column 0 always sums to zero modulo 2^64 in Montgomery mode, so only its
+  // carry is needed, and it follows from t0 + a*b0 without waiting for q*n0.
+  assign q_next = meta_reg[3][M_PLAIN] ? 64'd0 : quot_sum[63:0] + quot_carry[63:0] + v3_reg;
+  assign carry_u = {1'b0, low3_reg[65:64]} +
+                   {2'b00, !meta_reg[3][M_PLAIN] && (low3_reg[63:0] != 64'd0)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_pending_reg <= 1'b0;
+      tail4_reg        <= 1'b0;
+      after_first_reg  <= 1'b0;
+      ev_valid_reg     <= 1'b0;
+    end else begin
+      tail_pending_reg <= meta_reg[3][M_VALID] && meta_reg[3][M_LAST];
+      tail4_reg        <= tail_pending_reg;
+      after_first_reg  <= quot_second;
+      ev_valid_reg     <= meta_reg[3][M_VALID] && meta_reg[3][M_FIRST];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (meta_reg[3][M_VALID] && meta_reg[3][M_FIRST]) begin
+      q_reg         <= q_next;
+      carry_u_reg   <= carry_u;
+      neg_reg       <= 64'd0 - low3_reg[63:0];
+      ev_slot_reg   <= meta_reg[3][M_SLOT];
+      ev_parity_reg <= parity3_reg;
+      ev_row_reg    <= row3_reg;
+      ev_q_reg      <= q_next;
+      ev_low_reg    <= low3_reg[63:0];
+    end
+    if (meta_reg[3][M_VALID]) begin
+      high_prev_reg <= high3_reg;
+    end
+    if (meta_reg[3][M_VALID] && !meta_reg[3][M_FIRST]) begin
+      x4_reg <= {1'b0, low3_reg} + {2'b00, high_prev_reg};
+    end else begin
+      x4_reg <= {2'b00, high_prev_reg};
+    end
+  end
+
+  ozp_mul64 u_qn (
+      .clk  (clk),
+      .a    (q_reg),
+      .b    (n_reg[3]),
+      .sum  (qn_sum),
+      .carry(qn_carry)
+  );
+
+  // STAGE 4, COLUMN ADD
+  // Column 1 takes the high half of q*n0 and the column 0 carry straight from
+  // the quotient multiplier. Later columns take them from the previous column.
+  assign second = meta_reg[4][M_VALID] && after_first_reg;
+  assign col_high_sum = second ? quot_sum[127:64] : qn_high_reg[63:0];
+  assign col_high_carry = second ? {1'b0, quot_carry[127:64]} : {64'd0, qn_high_reg[64]};
+  assign col_carry = second ? {1'b0, carry_u_reg} + {3'd0, neg_reg < quot_sum[63:0]} :
+                     col_carry_reg;
+
+  always @(*) begin
+    col_sum = {1'b0, x4_reg} + {4'd0, qn_sum[63:0]} + {4'd0, qn_carry[63:0]} +
+              {4'd0, col_high_sum} + {3'd0, col_high_carry} + {64'd0, col_carry};
+    if (tail4_reg) begin
+      col_sum = {1'b0, x4_reg} + {3'd0, qn_high_reg} + {64'd0, col_carry_reg};
+    end
+  end
+
+  // The last word of a row is added in the cycle of the next row's column 0
+  always @(posedge clk) begin
+    if (meta_reg[4][M_VALID] && !meta_reg[4][M_FIRST]) begin
+      qn_high_reg   <= {1'b0, qn_sum[127:64]} + {1'b0, qn_carry[127:64]};
+      col_carry_reg <= col_sum[67:64];
+    end
+    if (tail4_reg || (meta_reg[4][M_VALID] && !meta_reg[4][M_FIRST])) begin
+      word_reg <= col_sum[63:0];
+    end
+  end
+
+  // ROW EVENTS
+  assign ev_valid    = ev_valid_reg;
+  assign ev_slot     = ev_slot_reg;
+  assign ev_parity   = ev_parity_reg;
+  assign ev_row      = ev_row_reg;
+  assign ev_q        = ev_q_reg;
+  assign ev_low      = ev_low_reg;
+
+  // OUTPUTS
+  assign out_valid   = meta_reg[4][M_VALID];
+  assign out_slot    = meta_reg[4][M_SLOT];
+  assign out_first   = meta_reg[4][M_FIRST];
+  assign out_last    = meta_reg[4][M_LAST];
+  assign out_result  = meta_reg[4][M_RESULT];
+  assign out_b       = b_reg[4];
+  assign out_n       = n_reg[4];
+  assign out_t       = word_reg;
+
+  assign word_valid  = meta_reg[6][M_VALID];
+  assign word_slot   = meta_reg[6][M_SLOT];
+  assign word_first  = meta_reg[6][M_FIRST];
+  assign word_last   = meta_reg[6][M_LAST];
+  assign word_result = meta_reg[6][M_RESULT];
+  assign word_b      = b_reg[6];
+  assign word_n      = n_reg[6];
+
+  // SLOT OCCUPANCY
+  always @(*) begin
+    holds_next = {NS{1'b0}};
+    for (st = 1; st <= LAST_STAGE; st = st + 1) begin
+      if (meta_reg[st][M_VALID]) begin
+        holds_next[meta_reg[st][M_SLOT]] = 1'b1;
+      end
+    end
+    if (ev_valid_reg) begin
+      holds_next[ev_slot_reg] = 1'b1;
+    end
+  end
+
+  assign holds = holds_next;
+
+endmodule

@@ -1,0 +1,361 @@
+// Wrap FIFO from the last processing element and row entry arbitration for element 0.
+`include "ozp_defs.vh"
+
+module ozp_mont_wrap #(
+    parameter DEPTH = 256,
+    parameter AW    = 8
+) (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire [`OZP_NUM_SLOT*`OZP_LEN_W-1:0] len,
+
+    // BEATS FROM THE LAST ELEMENT
+    input wire        in_valid,
+    input wire        in_slot,
+    input wire        in_first,
+    input wire        in_result,
+    input wire [63:0] in_b,
+    input wire [63:0] in_n,
+    input wire [63:0] in_t,       // two cycles after its beat
+
+    // FIRST ROWS FROM THE SLOTS
+    input  wire [   `OZP_NUM_SLOT-1:0] inj_req,
+    output wire [   `OZP_NUM_SLOT-1:0] inj_start,
+    output wire [   `OZP_NUM_SLOT-1:0] inj_rd,     // data due next cycle
+    input  wire [`OZP_NUM_SLOT*64-1:0] inj_b,
+    input  wire [`OZP_NUM_SLOT*64-1:0] inj_n,
+
+    // BEATS TO ELEMENT 0
+    output wire        out_valid,
+    output wire        out_slot,
+    output wire        out_first,
+    output wire        out_last,
+    output wire [63:0] out_b,
+    output wire [63:0] out_n,
+    output wire [63:0] out_t,      // two cycles after its beat
+
+    output wire [`OZP_NUM_SLOT-1:0] holds
+);
+
+  localparam NS = `OZP_NUM_SLOT;
+  localparam LW = `OZP_LEN_W;
+  localparam NREQ = NS + 1;
+  localparam SRC_WRAP = 2'd0;
+
+  wire               push;
+  wire               desc_valid;
+  wire               desc_slot;
+  wire               desc_pop;
+  // Kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               desc_ready;
+  wire    [     2:0] desc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [   127:0] bn_rd_data;
+  wire    [    63:0] t_rd_data;
+  reg     [     1:0] t_push_reg;
+  reg     [  AW-1:0] t_wr_ptr_reg   [   0:1];
+  reg     [     1:0] t_pop_reg;
+  reg     [  AW-1:0] t_rd_ptr_reg   [   0:1];
+  reg     [     2:0] t_wrap_reg;
+
+  reg     [  AW-1:0] wr_ptr_reg;
+  reg     [  AW-1:0] rd_ptr_reg;
+  reg     [    AW:0] slot_count_reg [0:NS-1];
+
+  wire    [NREQ-1:0] req;
+  wire    [NREQ-1:0] grant;
+  wire    [     1:0] grant_id;
+  wire               pick;
+
+  reg                run_active_reg;
+  reg     [     1:0] run_src_reg;
+  reg                run_slot_reg;
+  reg     [  LW-1:0] run_left_reg;
+  reg                run_short_reg;
+  reg                gap_reg;
+
+  wire               fifo_empty;
+  wire               cut_start;
+  wire               cut_beat;
+  wire    [  LW-1:0] cut_len;
+  wire               pick_ok;
+  reg                cut_active_reg;
+  reg     [  LW-1:0] cut_left_reg;
+  reg                cut_short_reg;
+  reg     [     1:0] cut_t_reg;
+  reg                land_short_reg;
+  reg                beat_short_reg;
+  reg                out_short_reg;
+
+  wire               issue;
+  wire    [     1:0] issue_src;
+  wire               issue_slot;
+  wire    [  LW-1:0] issue_left;
+  wire               issue_last;
+  wire               pop;
+
+  reg                beat_valid_reg;
+  reg     [     1:0] beat_src_reg;
+  reg                beat_slot_reg;
+  reg                beat_first_reg;
+  reg                beat_last_reg;
+
+  reg                out_valid_reg;
+  reg                out_slot_reg;
+  reg                out_first_reg;
+  reg                out_last_reg;
+  reg     [    63:0] out_b_reg;
+  reg     [    63:0] out_n_reg;
+  reg     [    63:0] t_out_reg;
+
+  reg     [    63:0] sel_b;
+  reg     [    63:0] sel_n;
+  integer            k;
+
+  // CUT-THROUGH
+  // A row from the last element goes straight on to element 0, one skew
+  // later like any other hop, when nothing is queued or on its way to element
+  // 0 and no first row waits. Otherwise it is queued.
+  assign fifo_empty = (wr_ptr_reg == rd_ptr_reg);
+  assign cut_len = len[in_slot*LW+:LW];
+  assign cut_start  = in_valid && !in_result && in_first && fifo_empty && !cut_active_reg &&
+                      !run_active_reg && !gap_reg && !beat_valid_reg && !out_valid_reg &&
+                      !land_short_reg && (inj_req == {NS{1'b0}});
+  assign cut_beat = cut_start || cut_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut_active_reg <= 1'b0;
+      cut_left_reg   <= {LW{1'b0}};
+      cut_short_reg  <= 1'b0;
+      cut_t_reg      <= 2'b00;
+      land_short_reg <= 1'b0;
+    end else begin
+      cut_t_reg <= {cut_t_reg[0], cut_beat};
+      land_short_reg <= (cut_beat && (cut_start ? 1'b0 : cut_short_reg) &&
+                         (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1})) ||
+                        (out_valid_reg && out_last_reg && out_short_reg);
+      if (cut_start) begin
+        cut_active_reg <= (cut_len != {{(LW - 1) {1'b0}}, 1'b1});
+        cut_left_reg   <= cut_len - 1'b1;
+        cut_short_reg  <= (cut_len == {{(LW - 2) {1'b0}}, 2'd2});
+      end else if (cut_active_reg) begin
+        cut_active_reg <= (cut_left_reg != {{(LW - 1) {1'b0}}, 1'b1});
+        cut_left_reg   <= cut_left_reg - 1'b1;
+      end
+    end
+  end
+
+  // PUSH
+  // Result rows leave the ring at the taps and are never pushed. B and N are
+  // written with the beat and T two cycles later, as the elements pass them.
+  assign push = in_valid && !in_result && !cut_beat;
+
+  ozp_ram_2p #(
+      .DEPTH(DEPTH),
+      .WIDTH(128),
+      .AW   (AW)
+  ) u_bn_ram (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(wr_ptr_reg),
+      .wr_data({in_b, in_n}),
+      .rd_en  (pop),
+      .rd_addr(rd_ptr_reg),
+      .rd_data(bn_rd_data)
+  );
+
+  ozp_ram_2p #(
+      .DEPTH(DEPTH),
+      .WIDTH(64),
+      .AW   (AW)
+  ) u_t_ram (
+      .clk    (clk),
+      .wr_en  (t_push_reg[1]),
+      .wr_addr(t_wr_ptr_reg[1]),
+      .wr_data(in_t),
+      .rd_en  (t_pop_reg[1]),
+      .rd_addr(t_rd_ptr_reg[1]),
+      .rd_data(t_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_push_reg <= 2'b00;
+      t_pop_reg  <= 2'b00;
+      t_wrap_reg <= 3'b000;
+    end else begin
+      t_push_reg <= {t_push_reg[0], push};
+      t_pop_reg  <= {t_pop_reg[0], pop};
+      t_wrap_reg <= {t_wrap_reg[1:0], issue && (issue_src == SRC_WRAP)};
+    end
+  end
+
+  always @(posedge clk) begin
+    t_wr_ptr_reg[0] <= wr_ptr_reg;
+    t_wr_ptr_reg[1] <= t_wr_ptr_reg[0];
+    t_rd_ptr_reg[0] <= rd_ptr_reg;
+    t_rd_ptr_reg[1] <= t_rd_ptr_reg[0];
+  end
+
+  // Row descriptors, one per row held. A slot has at most one row waiting
+  // here at a time, so four entries leave room for rows being drained.
+  ozp_fifo #(
+      .WIDTH(1),
+      .DEPTH(4),
+      .AW   (2)
+  ) u_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (push && in_first),
+      .in_ready (desc_ready),
+      .in_data  (in_slot),
+      .out_valid(desc_valid),
+      .out_ready(desc_pop),
+      .out_data (desc_slot),
+      .count    (desc_count)
+  );
+
+  // ROW ARBITRATION
+  // Element 0 takes whole rows, in round robin between the wrap FIFO and the
+  // first rows of the two slots.
+  assign req = {inj_req, desc_valid};
+  // A queued row may be picked while a cut-through row ends, as long as its
+  // beats land after it.
+  assign pick_ok = !cut_active_reg || (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1}) ||
+                   ((cut_left_reg == {{(LW - 2) {1'b0}}, 2'd2}) && !cut_short_reg);
+  assign pick = !run_active_reg && !gap_reg && pick_ok && (req != {NREQ{1'b0}});
+
+  ozp_rr_arb #(
+      .N (NREQ),
+      .NW(2)
+  ) u_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req     (req),
+      .advance (pick),
+      .grant   (grant),
+      .grant_id(grant_id)
+  );
+
+  assign desc_pop = pick && grant[0];
+  assign issue = run_active_reg || pick;
+  assign issue_src = run_active_reg ? run_src_reg : grant_id;
+  assign issue_slot = run_active_reg ? run_slot_reg :
+                      (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
+  assign issue_left = run_active_reg ? run_left_reg : len[issue_slot*LW+:LW];
+  assign issue_last = (issue_left == {{(LW - 1) {1'b0}}, 1'b1});
+  assign pop = issue && (issue_src == SRC_WRAP);
+
+  genvar s;
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_inj
+      assign inj_rd[s]    = issue && (issue_src == s + 1);
+      assign inj_start[s] = pick && grant[s+1];
+    end
+  endgenerate
+
+  // A row of two words is followed by one idle cycle, because an element
+  // uses its quotient multiplier twice per row, two cycles apart.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_active_reg <= 1'b0;
+      run_src_reg    <= 2'd0;
+      run_slot_reg   <= 1'b0;
+      run_left_reg   <= {LW{1'b0}};
+      run_short_reg  <= 1'b0;
+      gap_reg        <= 1'b0;
+    end else begin
+      gap_reg <= issue && issue_last && (run_active_reg ? run_short_reg : 1'b0);
+      if (issue) begin
+        run_active_reg <= !issue_last;
+        run_src_reg    <= issue_src;
+        run_slot_reg   <= issue_slot;
+        run_left_reg   <= issue_left - 1'b1;
+        if (!run_active_reg) begin
+          run_short_reg <= (issue_left == {{(LW - 2) {1'b0}}, 2'd2});
+        end
+      end
+    end
+  end
+
+  // POINTERS AND OCCUPANCY
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg <= {AW{1'b0}};
+      rd_ptr_reg <= {AW{1'b0}};
+      for (k = 0; k < NS; k = k + 1) begin
+        slot_count_reg[k] <= {(AW + 1) {1'b0}};
+      end
+    end else begin
+      if (push) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      for (k = 0; k < NS; k = k + 1) begin
+        slot_count_reg[k] <= slot_count_reg[k] + {{AW{1'b0}}, push && (in_slot == k[0])} -
+                             {{AW{1'b0}}, pop && (issue_slot == k[0])};
+      end
+    end
+  end
+
+  // BEAT ASSEMBLY
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+      out_valid_reg  <= 1'b0;
+    end else begin
+      beat_valid_reg <= issue;
+      out_valid_reg  <= beat_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_src_reg   <= issue_src;
+    beat_slot_reg  <= issue_slot;
+    beat_first_reg <= !run_active_reg;
+    beat_last_reg  <= issue_last;
+    beat_short_reg <= run_active_reg ? run_short_reg : (issue_left == {{(LW - 2) {1'b0}}, 2'd2});
+    out_slot_reg   <= beat_slot_reg;
+    out_first_reg  <= beat_first_reg;
+    out_last_reg   <= beat_last_reg;
+    out_short_reg  <= beat_short_reg;
+    out_b_reg      <= sel_b;
+    out_n_reg      <= sel_n;
+    t_out_reg      <= t_wrap_reg[2] ? t_rd_data : 64'd0;
+  end
+
+  // A first row starts from T = 0
+  always @(*) begin
+    sel_b = bn_rd_data[127:64];
+    sel_n = bn_rd_data[63:0];
+    if (beat_src_reg != SRC_WRAP) begin
+      sel_b = inj_b[beat_slot_reg*64+:64];
+      sel_n = inj_n[beat_slot_reg*64+:64];
+    end
+  end
+
+  assign out_valid = cut_beat || out_valid_reg;
+  assign out_slot = cut_beat ? in_slot : out_slot_reg;
+  assign out_first = cut_beat ? cut_start : out_first_reg;
+  assign out_last  = cut_beat ? (cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
+                                (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1})) : out_last_reg;
+  assign out_b = cut_beat ? in_b : out_b_reg;
+  assign out_n = cut_beat ? in_n : out_n_reg;
+  assign out_t = cut_t_reg[1] ? in_t : t_out_reg;
+
+  // SLOT OCCUPANCY
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_holds
+      assign holds[s] = (slot_count_reg[s] != {(AW + 1) {1'b0}}) ||
+                        (run_active_reg && (run_slot_reg == s)) ||
+                        (beat_valid_reg && (beat_slot_reg == s)) ||
+                        (out_valid_reg && (out_slot_reg == s));
+    end
+  endgenerate
+
+endmodule
