@@ -284,7 +284,16 @@ product.
   ``slot_free`` rises. A flushed chain gives no ``chain_done``.
 * ``det_valid`` and ``det_code`` report a residue, range or length detection of
   the slot's current product. ``slot_ctx`` names the owning context.
-* ``busy_count`` counts processing-element cycles that process a column.
+* ``busy_count`` counts column beats entering an element (L per row),
+  including rows of a slot being flushed.
+* ``cmd_ready`` depends on the command type. START is taken only while
+  ``slot_free`` is high, PRODUCT only while a chain runs and the queue has room.
+* KEEP repeats the previous product's A operand, also when that was RESULT or
+  ONE. RESULT and PREV after a plain product take its high L words.
+* There is at most one ``det_valid`` pulse per product, with the priority
+  RESIDUE, RANGE, LENGTH, and it comes before that product's ``chain_done``.
+* The slot zeroes its buffers in 256 cycles after ``chain_done``, after a flush
+  and after reset, before ``slot_free`` rises.
 
 Jobs (rings to sequencer)
 -------------------------
@@ -441,8 +450,11 @@ through a wrap FIFO sized for two rows of the largest product.
 
 * Each element has two 64 × 64 multipliers (a_i·b_j and q_i·n_j), each sixteen
   pipelined 16 × 16 tiles with carry-save accumulation, a quotient multiplier
-  (low half, ten tiles) for q_i = (t_0 + a_i·b_0)·n' mod 2^64, and one 64-bit
-  carry-propagate adder.
+  for q_i = (t_0 + a_i·b_0)·n' mod 2^64, and one 64-bit carry-propagate adder.
+  Because q_i·n_0 and q_i·n_1 must be formed in the same cycle while the a·b
+  multiplier has no spare cycle, the quotient multiplier is a full sixteen-tile
+  unit that also forms q_i·n_0 (48 tiles per element). Each slot adds a ten-tile
+  low-half multiplier for b_0·n' and a_i·(b_0·n').
 * The row-to-row skew D is 4 cycles: tiles for t_0·n', compress and add to
   q_i, tiles for q_i·n_0 and q_i·n_1 on both multipliers, compress and add to
   the next lowest word. The a_i·b_j products do not depend on q and are computed
