@@ -281,7 +281,9 @@ product.
 * ``flush`` ends the slot's chain at once. Queued commands are dropped, the
   slot's rows are cleared from the processing elements and the wrap FIFO by slot
   tag within 4 L + 2 ``NUM_PE`` + 16 cycles, the buffers are zeroed, and
-  ``slot_free`` rises. A flushed chain gives no ``chain_done``.
+  ``slot_free`` rises within 4 L + 2 ``NUM_PE`` + 300 cycles of the flush. A
+  flushed chain gives no ``chain_done``. From the flush cycle on the slot issues
+  no new store request.
 * ``det_valid`` and ``det_code`` report a residue, range or length detection of
   the slot's current product. ``slot_ctx`` names the owning context.
 * ``busy_count`` counts column beats entering an element (L per row),

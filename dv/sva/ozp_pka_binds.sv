@@ -1,0 +1,81 @@
+`include "ozp_defs.vh"
+
+// TOP-LEVEL PORTS
+bind ozp_pka ozp_axi_master_chk u_axi_master_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock (m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awqos  (m_axi_awqos),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arlock (m_axi_arlock),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos)
+);
+
+bind ozp_pka ozp_axil_slave_chk u_axil_slave_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp)
+);
+
+// OPERAND STORE PORTS
+bind ozp_opstore ozp_store_port_chk #(
+    .NUM_PORT(`OZP_NUM_SPORT)
+) u_store_port_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sreq_valid(req_valid),
+    .sreq_ready(req_ready),
+    .sreq_write(req_write),
+    .sreq_addr (req_addr),
+    .sreq_wdata(req_wdata),
+    .srsp_valid(rsp_valid)
+);
+
+// ARRAY CHAIN SLOTS
+bind ozp_mont_array ozp_array_chk u_array_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cmd_valid (cmd_valid),
+    .cmd_ready (cmd_ready),
+    .cmd_data  (cmd_data),
+    .chain_done(chain_done),
+    .slot_free (slot_free),
+    .flush     (flush),
+    .det_valid (det_valid),
+    .det_code  (det_code),
+    .slot_ctx  (slot_ctx)
+);
