@@ -276,6 +276,9 @@ product.
 * With ``fence`` the product's stage loads wait until every earlier product of
   the chain has written its result. The sequencer sets it wherever a stage reads
   what the chain wrote, at a point fixed by the schedule.
+* A slot loads its stages in command order, so the loads of products after a
+  fenced one see every result that it waited for.
+* The sequencer raises ``flush`` only while it offers no command on that slot.
 * ``chain_done`` pulses when the product marked ``last`` has written its
   result. The slot then zeroes its buffers and raises ``slot_free``.
 * ``flush`` ends the slot's chain at once. Queued commands are dropped, the
@@ -517,8 +520,10 @@ the other slot, serialised on one element:
 
   bound = P·L·(L + 73) + A_n·8(L + 8) + D_n·8(L + 8) + 512 + 4 W_io + 4096
 
-where A_n is the number of ALU operations other than RDBL, D_n = arg + 1 of the
-RDBL (0 with R² supplied) and W_io the words loaded and stored. The fault manager
+where A_n is the number of ALU operations other than RDBL (five for MODEXP and
+MODMUL: the two CHECK or CMP of the operands, CMP A, NPRIME and FINSUB),
+D_n = arg + 1 of the RDBL (0 with R² supplied) and W_io the words loaded plus
+the s words of the result. The fault manager
 adds WD_ALLOW for every AXI burst of the job. The count runs only while the
 context has work outstanding and is not waiting for a slot or ALU grant.
 

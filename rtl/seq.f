@@ -1,0 +1,7 @@
+rtl/ozp_exp_seq.v
+rtl/ozp_exp_ctx.v
+rtl/ozp_exp_prog.v
+rtl/ozp_exp_bound.v
+rtl/ozp_exp_chan.v
+rtl/ozp_exp_slots.v
+rtl/ozp_exp_window.v

@@ -1,0 +1,396 @@
+// Chain program of one context: the product sequence of MODEXP and MODMUL and its window queue.
+`include "ozp_defs.vh"
+
+module ozp_exp_prog #(
+    parameter [`OZP_CTX_W-1:0] CTX = 2'd0,
+    parameter POS_W = 12
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   start,      // slot granted, chain begins
+    input wire                   active,     // job is issuing its chain
+    input wire                   stop,
+    input wire                   modexp,
+    input wire                   r2n,
+    input wire [ `OZP_WIN_W-1:0] window,
+    input wire [ `OZP_LEN_W-1:0] len,
+    input wire [            3:0] squares,
+    input wire [`OZP_BITS_W-1:0] x_bits,
+    input wire [      POS_W-1:0] top_index,
+    input wire [      POS_W-1:0] top_pos,
+
+    // ARRAY COMMANDS
+    output wire                   cmd_req,
+    output reg  [`OZP_ACMD_W-1:0] cmd_data,
+    input  wire                   cmd_taken,
+    output wire                   program_end,
+
+    // EXPONENT WINDOWS
+    output wire                    win_req,
+    output wire [       POS_W-1:0] win_pos,
+    input  wire                    win_taken,
+    input  wire                    win_rsp,
+    input  wire [`OZP_MAX_WIN-1:0] win_bits,
+    output wire                    win_busy
+);
+
+  localparam BW = `OZP_BANK_AW;
+  localparam SW = `OZP_SADDR_W;
+
+  // CHAIN PHASES
+  localparam CP_START = 4'd0;
+  localparam CP_RSQ = 4'd1;
+  localparam CP_MM1 = 4'd2;
+  localparam CP_MM2 = 4'd3;
+  localparam CP_T1 = 4'd4;
+  localparam CP_T0 = 4'd5;
+  localparam CP_T2 = 4'd6;
+  localparam CP_TI = 4'd7;
+  localparam CP_FIRST = 4'd8;
+  localparam CP_EXP = 4'd9;
+  localparam CP_CONV = 4'd10;
+  localparam CP_END = 4'd11;
+
+  // WINDOW FETCH STATES
+  localparam WF_IDLE = 2'd0;
+  localparam WF_REQ = 2'd1;
+  localparam WF_FLIGHT = 2'd2;
+
+  // STORE ADDRESSES
+  localparam [SW-1:0] A_MOD = {CTX, 1'b0, `OZP_RG_MOD};
+  localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
+  localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
+  localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
+  localparam [SW-1:0] A_BASE_B = {CTX, 1'b1, `OZP_RG_BASE};
+  localparam [SW-1:0] A_TMP0 = {CTX, 1'b0, `OZP_RG_TMP0};
+  localparam [SW-1:0] A_TMP1 = {CTX, 1'b0, `OZP_RG_TMP1};
+
+  // CHAIN PROGRAM STATE
+  reg  [             3:0] phase_reg;
+  reg  [             3:0] rsq_left_reg;
+  reg  [             4:0] entry_reg;
+  reg                     entry_bank_reg;
+  reg  [          BW-1:0] entry_word_reg;
+  reg  [  `OZP_WIN_W-1:0] square_left_reg;
+  reg  [       POS_W-1:0] mult_left_reg;
+
+  // WINDOW FETCH AND QUEUE STATE
+  reg  [             1:0] fetch_state_reg;
+  reg  [         POS_W:0] fetch_left_reg;
+  reg  [       POS_W-1:0] fetch_pos_reg;
+  reg  [             1:0] queue_count_reg;
+  reg  [            BW:0] queue0_reg;  // {bank, word} of a table entry
+  reg  [            BW:0] queue1_reg;
+
+  reg  [`OZP_MAX_WIN-1:0] window_mask;
+  reg  [`OZP_MAX_WIN-1:0] window_value;
+  reg  [            BW:0] entry_addr;
+  reg  [             1:0] a_src;
+  reg  [             1:0] b_src;
+  reg  [          SW-1:0] a_addr;
+  reg  [          SW-1:0] b_addr;
+  reg  [          SW-1:0] dst_addr;
+  reg                     dst_en;
+  reg                     last;
+  reg                     fence;
+  reg                     needs_window;
+  wire                    cmd_fire;
+  wire                    queue_pop;
+  wire                    queue_push;
+  wire [ `OZP_BITS_W-1:0] fetch_room;
+  wire [          SW-1:0] head_addr;
+
+  // WINDOW FETCH
+  // Bits at or above X_BITS are masked here, so the top window of a short
+  // exponent reads zero whatever the string holds above its stated length.
+  assign fetch_room = x_bits - {1'b0, fetch_pos_reg};
+  assign win_req    = (fetch_state_reg == WF_REQ) & ~stop;
+  assign win_pos    = fetch_pos_reg;
+
+  always @(*) begin
+    window_mask = 5'b00000;
+    if ((window > 3'd0) && (fetch_room > 13'd0)) window_mask[0] = 1'b1;
+    if ((window > 3'd1) && (fetch_room > 13'd1)) window_mask[1] = 1'b1;
+    if ((window > 3'd2) && (fetch_room > 13'd2)) window_mask[2] = 1'b1;
+    if ((window > 3'd3) && (fetch_room > 13'd3)) window_mask[3] = 1'b1;
+    if ((window > 3'd4) && (fetch_room > 13'd4)) window_mask[4] = 1'b1;
+    window_value = win_bits & window_mask;
+
+    // entry i sits in bank i[4] at word (i mod 16) L
+    entry_addr = {
+      window_value[4],
+      ({BW{window_value[0]}} & {4'd0, len}) +
+                  ({BW{window_value[1]}} & {3'd0, len, 1'b0}) +
+                  ({BW{window_value[2]}} & {2'd0, len, 2'b0}) +
+                  ({BW{window_value[3]}} & {1'd0, len, 3'b0})
+    };
+  end
+
+  assign queue_push = win_rsp;
+  assign head_addr  = {CTX, queue0_reg};
+
+  // CHAIN COMMANDS
+  always @(*) begin
+    a_src        = `OZP_ASRC_RESULT;
+    b_src        = `OZP_BSRC_PREV;
+    a_addr       = {SW{1'b0}};
+    b_addr       = {SW{1'b0}};
+    dst_addr     = {SW{1'b0}};
+    dst_en       = 1'b0;
+    last         = 1'b0;
+    fence        = 1'b0;
+    needs_window = 1'b0;
+    case (phase_reg)
+      CP_RSQ: begin
+        if (rsq_left_reg == squares) begin
+          a_src  = `OZP_ASRC_STORE;
+          b_src  = `OZP_BSRC_STAGE;
+          a_addr = A_TMP0;
+          b_addr = A_TMP0;
+        end
+        dst_en   = (rsq_left_reg == 4'd1);
+        dst_addr = A_RSQ;
+      end
+      CP_MM1: begin
+        a_src  = `OZP_ASRC_STORE;
+        b_src  = `OZP_BSRC_STAGE;
+        a_addr = A_BASE_A;
+        b_addr = A_BASE_B;
+      end
+      CP_MM2: begin
+        a_src    = `OZP_ASRC_STORE;
+        a_addr   = A_RSQ;
+        dst_en   = 1'b1;
+        dst_addr = A_TMP1;
+        last     = 1'b1;
+        fence    = ~r2n;
+      end
+      CP_T1: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = A_RSQ;
+        b_addr   = A_BASE_A;
+        dst_en   = 1'b1;
+        dst_addr = {CTX, 1'b0, 4'd0, len};
+        fence    = ~r2n;
+      end
+      CP_T0: begin
+        a_src    = `OZP_ASRC_KEEP;
+        b_src    = `OZP_BSRC_ONE;
+        dst_en   = 1'b1;
+        dst_addr = {CTX, 1'b0, {BW{1'b0}}};
+      end
+      CP_T2: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = {CTX, 1'b0, 4'd0, len};
+        b_addr   = {CTX, 1'b0, 4'd0, len};
+        dst_en   = 1'b1;
+        dst_addr = {CTX, entry_bank_reg, entry_word_reg};
+        fence    = 1'b1;
+      end
+      CP_TI: begin
+        a_src    = `OZP_ASRC_KEEP;
+        dst_en   = 1'b1;
+        dst_addr = {CTX, entry_bank_reg, entry_word_reg};
+      end
+      CP_FIRST: begin
+        a_src        = `OZP_ASRC_STORE;
+        b_src        = `OZP_BSRC_STAGE;
+        a_addr       = head_addr;
+        b_addr       = head_addr;
+        fence        = 1'b1;
+        needs_window = 1'b1;
+      end
+      CP_EXP: begin
+        // No fence on the table reads here. A slot loads its stages in command
+        // order, so they follow the fenced first product and see every entry.
+        if (square_left_reg == 3'd0) begin
+          a_src        = `OZP_ASRC_STORE;
+          a_addr       = head_addr;
+          needs_window = 1'b1;
+        end
+      end
+      CP_CONV: begin
+        // from the B stage when X has a single window
+        a_src    = `OZP_ASRC_ONE;
+        dst_en   = 1'b1;
+        dst_addr = A_TMP1;
+        last     = 1'b1;
+        if (top_index == {POS_W{1'b0}}) begin
+          b_src        = `OZP_BSRC_STAGE;
+          b_addr       = head_addr;
+          fence        = 1'b1;
+          needs_window = 1'b1;
+        end
+      end
+      default: begin
+        a_src = `OZP_ASRC_RESULT;
+      end
+    endcase
+
+    cmd_data = {`OZP_ACMD_W{1'b0}};
+    if (phase_reg == CP_START) begin
+      cmd_data[`OZP_AC_CTX]     = CTX;
+      cmd_data[`OZP_AC_MODADDR] = A_MOD;
+      cmd_data[`OZP_AC_NPADDR]  = A_NPRIME;
+      cmd_data[`OZP_AC_LEN]     = len;
+    end else begin
+      cmd_data[`OZP_AC_TYPE]    = 1'b1;
+      cmd_data[`OZP_AC_ASRC]    = a_src;
+      cmd_data[`OZP_AC_BSRC]    = b_src;
+      cmd_data[`OZP_AC_AADDR]   = a_addr;
+      cmd_data[`OZP_AC_BADDR]   = b_addr;
+      cmd_data[`OZP_AC_DSTADDR] = dst_addr;
+      cmd_data[`OZP_AC_DSTEN]   = dst_en;
+      cmd_data[`OZP_AC_LAST]    = last;
+      cmd_data[`OZP_AC_FENCE]   = fence;
+    end
+  end
+
+  assign cmd_req   = active & (phase_reg != CP_END) & ~stop &
+      (~needs_window | (queue_count_reg != 2'd0));
+  assign cmd_fire = cmd_req & cmd_taken;
+  assign queue_pop = cmd_fire & needs_window;
+
+  // CHAIN PROGRAM
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg       <= CP_START;
+      rsq_left_reg    <= 4'd0;
+      entry_reg       <= 5'd0;
+      entry_bank_reg  <= 1'b0;
+      entry_word_reg  <= {BW{1'b0}};
+      square_left_reg <= 3'd0;
+      mult_left_reg   <= {POS_W{1'b0}};
+    end else if (start) begin
+      phase_reg      <= CP_START;
+      rsq_left_reg   <= squares;
+      entry_reg      <= 5'd2;
+      entry_bank_reg <= 1'b0;
+      entry_word_reg <= {3'd0, len, 1'b0};
+      mult_left_reg  <= top_index;
+    end else if (cmd_fire) begin
+      case (phase_reg)
+        CP_START: begin
+          if (!r2n) begin
+            phase_reg <= CP_RSQ;
+          end else begin
+            phase_reg <= modexp ? CP_T1 : CP_MM1;
+          end
+        end
+        CP_RSQ: begin
+          rsq_left_reg <= rsq_left_reg - 1'b1;
+          if (rsq_left_reg == 4'd1) begin
+            phase_reg <= modexp ? CP_T1 : CP_MM1;
+          end
+        end
+        CP_MM1: phase_reg <= CP_MM2;
+        CP_MM2: phase_reg <= CP_END;
+        CP_T1:  phase_reg <= CP_T0;
+        CP_T0: begin
+          if (window != 3'd1) begin
+            phase_reg <= CP_T2;
+          end else begin
+            phase_reg <= (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
+          end
+        end
+        CP_T2, CP_TI: begin
+          entry_reg <= entry_reg + 1'b1;
+          if (entry_reg[3:0] == 4'hf) begin
+            entry_bank_reg <= 1'b1;
+            entry_word_reg <= {BW{1'b0}};
+          end else begin
+            entry_word_reg <= entry_word_reg + {4'd0, len};
+          end
+          if ({1'b0, entry_reg} == (6'd1 << window) - 6'd1) begin
+            phase_reg <= (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
+          end else begin
+            phase_reg <= CP_TI;
+          end
+        end
+        CP_FIRST: begin
+          square_left_reg <= window - 1'b1;
+          phase_reg       <= CP_EXP;
+        end
+        CP_EXP: begin
+          if (square_left_reg != 3'd0) begin
+            square_left_reg <= square_left_reg - 1'b1;
+          end else begin
+            square_left_reg <= window;
+            mult_left_reg   <= mult_left_reg - 1'b1;
+            if (mult_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1}) begin
+              phase_reg <= CP_CONV;
+            end
+          end
+        end
+        default: begin
+          phase_reg <= CP_END;
+        end
+      endcase
+    end
+  end
+
+  // WINDOW FETCH AND QUEUE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_state_reg <= WF_IDLE;
+      fetch_left_reg  <= {(POS_W + 1) {1'b0}};
+      fetch_pos_reg   <= {POS_W{1'b0}};
+      queue_count_reg <= 2'd0;
+      queue0_reg      <= {(BW + 1) {1'b0}};
+      queue1_reg      <= {(BW + 1) {1'b0}};
+    end else begin
+      if (start) begin
+        fetch_left_reg  <= modexp ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
+        fetch_pos_reg   <= top_pos;
+        queue_count_reg <= 2'd0;
+      end else begin
+        case (fetch_state_reg)
+          WF_IDLE: begin
+            if (active && (fetch_left_reg != {(POS_W + 1) {1'b0}}) &&
+                (queue_count_reg != 2'd2)) begin
+              fetch_state_reg <= WF_REQ;
+            end
+          end
+          WF_REQ: begin
+            if (win_req && win_taken) begin
+              fetch_state_reg <= WF_FLIGHT;
+            end
+          end
+          default: begin
+            if (win_rsp) begin
+              fetch_state_reg <= WF_IDLE;
+              fetch_left_reg  <= fetch_left_reg - 1'b1;
+              fetch_pos_reg   <= fetch_pos_reg - {{(POS_W - `OZP_WIN_W) {1'b0}}, window};
+            end
+          end
+        endcase
+
+        // table address queue, where a push meets a pop only with one entry held
+        if (queue_push && queue_pop) begin
+          queue0_reg <= entry_addr;
+        end else if (queue_push) begin
+          if (queue_count_reg == 2'd0) begin
+            queue0_reg <= entry_addr;
+          end else begin
+            queue1_reg <= entry_addr;
+          end
+          queue_count_reg <= queue_count_reg + 1'b1;
+        end else if (queue_pop) begin
+          queue0_reg      <= queue1_reg;
+          queue_count_reg <= queue_count_reg - 1'b1;
+        end
+      end
+
+      // a stopped context drops its pending fetch, the reader answers one in flight
+      if (stop && (fetch_state_reg == WF_REQ)) begin
+        fetch_state_reg <= WF_IDLE;
+      end
+    end
+  end
+
+  assign program_end = (phase_reg == CP_END);
+  assign win_busy    = (fetch_state_reg == WF_FLIGHT);
+
+endmodule

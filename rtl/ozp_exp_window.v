@@ -1,0 +1,153 @@
+// Exponent window reader, shared by the contexts on the sequencer's store port.
+`include "ozp_defs.vh"
+
+module ozp_exp_window #(
+    parameter POS_W = 12  // bit position of a window in X
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CONTEXT SIDE
+    input  wire [      `OZP_NUM_CTX-1:0] win_req,
+    input  wire [`OZP_NUM_CTX*POS_W-1:0] win_req_pos,
+    output wire [      `OZP_NUM_CTX-1:0] win_taken,
+    output wire [      `OZP_NUM_CTX-1:0] win_rsp,
+    output wire [      `OZP_MAX_WIN-1:0] win_rsp_bits,
+
+    // STORE PORT
+    output wire                    sreq_valid,
+    input  wire                    sreq_ready,
+    output wire                    sreq_write,
+    output wire [`OZP_SADDR_W-1:0] sreq_addr,
+    output wire [ `OZP_WORD_W-1:0] sreq_wdata,
+    input  wire                    srsp_valid,
+    input  wire [ `OZP_WORD_W-1:0] srsp_data,
+    input  wire                    srsp_ded
+);
+
+  localparam NC = `OZP_NUM_CTX;
+  localparam CW = `OZP_CTX_W;
+  localparam WW = `OZP_WORD_W;
+
+  localparam ST_IDLE = 3'd0;
+  localparam ST_LOW = 3'd1;
+  localparam ST_HIGH = 3'd2;
+  localparam ST_WAIT = 3'd3;
+  localparam ST_PICK = 3'd4;
+
+  reg     [                2:0] state_reg;
+  reg     [             CW-1:0] ctx_reg;
+  reg     [          POS_W-1:0] pos_reg;
+  reg                           got_low_reg;
+  reg     [             WW-1:0] low_reg;
+  reg     [   `OZP_MAX_WIN-2:0] high_reg;  // a window reaches at most four bits into the next word
+  reg     [             NC-1:0] rsp_reg;
+  reg     [   `OZP_MAX_WIN-1:0] bits_reg;
+  wire    [WW+`OZP_MAX_WIN-2:0] pair;
+  reg     [   `OZP_MAX_WIN-1:0] bits_next;
+  reg     [             WW-1:0] lane;
+  integer                       i;
+  wire    [             NC-1:0] grant;
+  wire    [             CW-1:0] grant_id;
+  wire                          take;
+  wire    [                5:0] word_index;
+  wire    [   `OZP_BANK_AW-1:0] word_addr;
+
+  assign take         = (state_reg == ST_IDLE) & (|win_req);
+  assign win_taken    = grant & {NC{take}};
+  assign win_rsp      = rsp_reg;
+  assign win_rsp_bits = bits_reg;
+
+  ozp_rr_arb #(
+      .N (NC),
+      .NW(CW)
+  ) u_win_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req     (win_req),
+      .advance (take),
+      .grant   (grant),
+      .grant_id(grant_id)
+  );
+
+  // STORE READS
+  // X holds at most 64 words in a 128-word region, so the word above the top
+  // one is still inside EXP and reads as zero after the scrub.
+  assign word_index = pos_reg[POS_W-1:6];
+  assign word_addr = `OZP_RG_EXP + {5'd0, word_index} + {10'd0, (state_reg == ST_HIGH)};
+  assign sreq_valid = (state_reg == ST_LOW) | (state_reg == ST_HIGH);
+  assign sreq_write = 1'b0;
+  assign sreq_addr = {ctx_reg, 1'b0, word_addr};
+  assign sreq_wdata = {WW{1'b0}};
+
+  // WINDOW EXTRACT
+  assign pair = {high_reg, low_reg};
+  always @(*) begin
+    for (i = 0; i < `OZP_MAX_WIN; i = i + 1) begin
+      lane         = pair[i+:WW];
+      bits_next[i] = lane[pos_reg[5:0]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg   <= ST_IDLE;
+      ctx_reg     <= {CW{1'b0}};
+      pos_reg     <= {POS_W{1'b0}};
+      got_low_reg <= 1'b0;
+      low_reg     <= {WW{1'b0}};
+      high_reg    <= {(`OZP_MAX_WIN - 1) {1'b0}};
+      rsp_reg     <= {NC{1'b0}};
+      bits_reg    <= {`OZP_MAX_WIN{1'b0}};
+    end else begin
+      rsp_reg <= {NC{1'b0}};
+      case (state_reg)
+        ST_IDLE: begin
+          if (take) begin
+            ctx_reg     <= grant_id;
+            pos_reg     <= win_req_pos[grant_id*POS_W+:POS_W];
+            got_low_reg <= 1'b0;
+            state_reg   <= ST_LOW;
+          end
+        end
+        ST_LOW: begin
+          if (sreq_ready) begin
+            state_reg <= ST_HIGH;
+          end
+        end
+        ST_HIGH: begin
+          if (sreq_ready) begin
+            state_reg <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (srsp_valid && got_low_reg) begin
+            state_reg <= ST_PICK;
+          end
+        end
+        default: begin
+          bits_reg         <= bits_next;
+          rsp_reg[ctx_reg] <= 1'b1;
+          low_reg          <= {WW{1'b0}};
+          high_reg         <= {(`OZP_MAX_WIN - 1) {1'b0}};
+          state_reg        <= ST_IDLE;
+        end
+      endcase
+
+      // read data, low word first
+      if (srsp_valid) begin
+        if (got_low_reg) begin
+          high_reg <= srsp_data[`OZP_MAX_WIN-2:0];
+        end else begin
+          low_reg     <= srsp_data;
+          got_low_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A double-bit error on these reads is reported to the fault manager by the
+  // store itself, which stops the context before its result can be released.
+  wire unused_ded = srsp_ded;
+
+endmodule
