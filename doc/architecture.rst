@@ -465,7 +465,12 @@ through a wrap FIFO sized for two rows of the largest product.
   the next lowest word. The a_i·b_j products do not depend on q and are computed
   ahead.
 * One chain alone advances one row every max(D, L/8) cycles for eight
-  elements. Two chains interleave row by row and fill the elements when
+  elements.
+* Row 0 of a product starts from T = 0, so its quotient (a_0·b_0 mod 2^64)·n'
+  is formed in the element. When the chain has L ≥ ``NUM_PE``, the first row of
+  a product starts on the element after the previous product's last row, fed by
+  the slot, and the ring entry leaves six idle cycles where such a row would
+  otherwise collide with a re-entering row. Two chains interleave row by row and fill the elements when
   8 D ≤ L_0 + L_1.
 * Each slot has a modulus buffer, a result buffer of 130 words, double-buffered
   A and B stages, and n'.

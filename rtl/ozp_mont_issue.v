@@ -4,7 +4,7 @@
 module ozp_mont_issue #(
     parameter NUM_PE = 8,
     parameter PE_W   = 3,
-    parameter PRM_W  = 138
+    parameter PRM_W  = 139
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -68,14 +68,24 @@ module ozp_mont_issue #(
     output wire        inj_req,
     input  wire        inj_start,
     input  wire        inj_rd,
+    output wire        inj_any_rd,
     output wire [63:0] inj_b,
-    output wire [63:0] inj_n
+    output wire [63:0] inj_n,
+
+    // FIRST ROW AFTER THE LAST ROW OF THE PREVIOUS PRODUCT
+    output wire            inj_here,
+    output wire            own_rd,
+    output wire            own_first,
+    output wire            own_last,
+    output wire [PE_W-1:0] own_pe
 );
 
   localparam LW = `OZP_LEN_W;
   localparam CW = 3;
   localparam integer PE_LAST = NUM_PE - 1;
   localparam QUEUE_DEPTH = 4;
+  localparam integer PE_COUNT = NUM_PE;
+  localparam [2:0] CHAIN_AGE = 3'd1;
 
   // Issue states
   localparam IS_IDLE = 3'd0;
@@ -91,6 +101,7 @@ module ozp_mont_issue #(
   localparam P_RESULT = 129;
   localparam P_PARITY = 130;
   localparam P_ROW = 131;
+  localparam P_AB = 138;
 
   reg  [   CW-1:0] cnt_issued_reg;
   wire [   LW-1:0] len_last;
@@ -106,6 +117,11 @@ module ozp_mont_issue #(
   reg              is_bbank_reg;
   reg              is_plain_reg;
   reg              is_parity_reg;
+  reg              early_reg;  // row 0 takes its A word from the B stream
+  wire             issuing;
+  wire             row_zero;
+  wire             early_next;
+  wire             tap_copy;
   reg  [     63:0] m0_reg;
   reg  [   LW-1:0] rd_rows_reg;
   reg  [   LW-1:0] pushed_rows_reg;
@@ -137,6 +153,15 @@ module ozp_mont_issue #(
   wire             b0_fast;
   wire             issue_end;
 
+  reg  [      2:0] tap_age_reg;
+  reg              own_active_reg;
+  reg  [   LW-1:0] own_left_reg;
+  reg  [ PE_W-1:0] own_pe_reg;
+  wire             row0_can;
+  wire             row0_hold;
+  wire             row0_chain;
+  wire [ PE_W-1:0] route_pe;
+  wire             beat_rd;
 
   assign len_last = len - 1'b1;
 
@@ -157,9 +182,17 @@ module ozp_mont_issue #(
   assign b0_fast   = (is_state_reg == IS_B0) && (is_bsrc_reg == `OZP_BSRC_PREV) &&
                      (prev_avail == {LW{1'b0}}) && res_take && res_first;
 
-  assign row_read  = ((is_state_reg == IS_ROWS) || (is_state_reg == IS_M0)) &&
+  // Row 0 needs no quotient factor, so it is read as soon as the product
+  // issues. A squaring of the previous result takes row 0's A word from the
+  // B stream, and word 0 of the result is copied into the A bank at the tap.
+  assign issuing = (is_state_reg != IS_IDLE);
+  assign row_zero = (rd_rows_reg == {LW{1'b0}});
+  assign early_next = (prod_asrc == `OZP_ASRC_RESULT) && (prod_bsrc == `OZP_BSRC_PREV) &&
+                      (cnt_rstart != cnt_issued_reg) && !(res_take && res_first);
+  assign row_read  = (row_zero ? issuing : ((is_state_reg == IS_ROWS) || (is_state_reg == IS_M0))) &&
                      (rd_rows_reg != len) &&
-                     ((is_asrc_reg != `OZP_ASRC_RESULT) || (rd_rows_reg < prev_avail)) &&
+                     ((is_asrc_reg != `OZP_ASRC_RESULT) || (rd_rows_reg < prev_avail) ||
+                      (early_reg && row_zero)) &&
                      ({1'b0, pf_count} + {3'd0, row_valid1_reg} + {3'd0, row_valid2_reg} <
                       QUEUE_DEPTH);
   assign row_a1    = (is_asrc_reg == `OZP_ASRC_RESULT) ? ra_rd_data :
@@ -180,8 +213,55 @@ module ozp_mont_issue #(
 
   // The parameter queue is bypassed while empty
   assign prm_take = prm_valid && prm_ready;
-  assign pf_pop = active && pf_valid && prm_ready;
-  assign pf_push = row_valid2_reg && (pf_valid || !prm_ready);
+  assign pf_pop = pf_valid && prm_take;
+  assign pf_push = row_valid2_reg && (pf_valid || !prm_take);
+
+  // CHAINED FIRST ROW
+  // Row 0 waits until the previous result has begun. In the cycle after
+  // word 0 of that result reaches the tap it goes to the element after the
+  // previous product's last row, so its beats land exactly six cycles after
+  // the result beats there and the ring entry can plan for the shift. If
+  // that cycle is missed it enters element 0 as before.
+  assign row0_can   = (pushed_rows_reg == {LW{1'b0}}) && !inj_started_reg &&
+                      (len >= PE_COUNT[LW-1:0]) && (pe_idx_reg != {PE_W{1'b0}});
+  assign row0_chain = row0_can && (tap_age_reg == CHAIN_AGE);
+  assign row0_hold  = (pushed_rows_reg == {LW{1'b0}}) &&
+                      (!inj_ok || (row0_can && (tap_age_reg < CHAIN_AGE)));
+  assign route_pe = ((pushed_rows_reg == {LW{1'b0}}) && !row0_chain) ? {PE_W{1'b0}} : pe_idx_reg;
+
+  // The first row's beats are read by the slot itself, as the ring entry
+  // would read them for element 0
+  assign inj_here = issuing && prm_take && row0_chain;
+  assign own_rd = inj_here || own_active_reg;
+  assign own_first = inj_here;
+  assign own_last   = inj_here ? (len == {{(LW - 1) {1'b0}}, 1'b1}) :
+                      (own_left_reg == {{(LW - 1) {1'b0}}, 1'b1});
+  assign own_pe = inj_here ? pe_idx_reg : own_pe_reg;
+  assign beat_rd = inj_rd || own_rd;
+
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      tap_age_reg    <= 3'd0;
+      own_active_reg <= 1'b0;
+      own_left_reg   <= {LW{1'b0}};
+      own_pe_reg     <= {PE_W{1'b0}};
+    end else begin
+      if (res_take && res_first) begin
+        tap_age_reg <= 3'd1;
+      end else if ((tap_age_reg != 3'd0) && (tap_age_reg != 3'd7)) begin
+        tap_age_reg <= tap_age_reg + 1'b1;
+      end
+      if (inj_here) begin
+        own_active_reg <= (len != {{(LW - 1) {1'b0}}, 1'b1});
+        own_left_reg   <= len - 1'b1;
+        own_pe_reg     <= pe_idx_reg;
+      end else if (own_active_reg) begin
+        own_active_reg <= (own_left_reg != {{(LW - 1) {1'b0}}, 1'b1});
+        own_left_reg   <= own_left_reg - 1'b1;
+      end
+    end
+  end
+
   assign issue_end = (is_state_reg == IS_ROWS) && (pushed_rows_reg == len) && (inj_idx_reg == len);
 
   always @(posedge clk) begin
@@ -202,11 +282,22 @@ module ozp_mont_issue #(
       is_bbank_reg    <= 1'b0;
       is_plain_reg    <= 1'b0;
       is_parity_reg   <= 1'b0;
+      early_reg       <= 1'b0;
     end else begin
       row_valid1_reg <= row_read;
       row_valid2_reg <= row_valid1_reg;
       if (row_read) begin
         rd_rows_reg <= rd_rows_reg + 1'b1;
+      end
+      if (prm_take) begin
+        pushed_rows_reg <= pushed_rows_reg + 1'b1;
+        pe_idx_reg      <= (route_pe == PE_LAST[PE_W-1:0]) ? {PE_W{1'b0}} : route_pe + 1'b1;
+      end
+      if (inj_start || inj_here) begin
+        inj_started_reg <= 1'b1;
+      end
+      if (beat_rd) begin
+        inj_idx_reg <= inj_idx_reg + 1'b1;
       end
       case (is_state_reg)
         IS_IDLE: begin
@@ -219,9 +310,9 @@ module ozp_mont_issue #(
             is_bbank_reg    <= prod_bbank;
             is_plain_reg    <= prod_plain;
             is_parity_reg   <= issue_idx[0];
+            early_reg       <= early_next;
             rd_rows_reg     <= {LW{1'b0}};
             pushed_rows_reg <= {LW{1'b0}};
-            pe_idx_reg      <= {PE_W{1'b0}};
             inj_started_reg <= 1'b0;
             inj_idx_reg     <= {LW{1'b0}};
           end
@@ -236,16 +327,6 @@ module ozp_mont_issue #(
         IS_B0_DATA: is_state_reg <= IS_M0;
         IS_M0:      is_state_reg <= IS_ROWS;
         default: begin
-          if (prm_take) begin
-            pushed_rows_reg <= pushed_rows_reg + 1'b1;
-            pe_idx_reg      <= (pe_idx_reg == PE_LAST[PE_W-1:0]) ? {PE_W{1'b0}} : pe_idx_reg + 1'b1;
-          end
-          if (inj_start) begin
-            inj_started_reg <= 1'b1;
-          end
-          if (inj_rd) begin
-            inj_idx_reg <= inj_idx_reg + 1'b1;
-          end
           if (issue_end) begin
             is_state_reg   <= IS_IDLE;
             cnt_issued_reg <= cnt_issued_reg + 1'b1;
@@ -271,6 +352,7 @@ module ozp_mont_issue #(
   assign prm_word[P_RESULT]  = (row_idx2_reg == len_last);
   assign prm_word[P_PARITY]  = is_parity_reg;
   assign prm_word[P_ROW+:LW] = row_idx2_reg;
+  assign prm_word[P_AB]      = early_reg && (row_idx2_reg == {LW{1'b0}});
 
   ozp_fifo #(
       .WIDTH(PRM_W),
@@ -289,17 +371,17 @@ module ozp_mont_issue #(
       .count    (pf_count)
   );
 
-  assign prm_valid = active && (pf_valid || row_valid2_reg);
-  assign prm_pe = pe_idx_reg;
+  assign prm_valid = active && (pf_valid || row_valid2_reg) && !row0_hold;
+  assign prm_pe = route_pe;
   assign prm_data = pf_valid ? pf_data : prm_word;
   // Row 0 reaches element 0 two cycles after the start, so its parameters
   // may still be on their way in the start cycle.
-  assign inj_req   = active && (is_state_reg == IS_ROWS) && !inj_started_reg && inj_ok &&
-                     ((pushed_rows_reg != {LW{1'b0}}) || prm_take);
+  assign inj_req   = active && issuing && !inj_started_reg && inj_ok &&
+                     ((pushed_rows_reg != {LW{1'b0}}) || (prm_take && !row0_chain));
   assign inj_b     = (is_bsrc_reg == `OZP_BSRC_PREV) ? rb_rd_data :
                      (is_bsrc_reg == `OZP_BSRC_STAGE) ? b_rd_data : {63'd0, inj_one_reg};
   assign inj_n = mod_rd_data;
-  assign b_rd_en = ((is_state_reg == IS_B0) && b0_ready) || inj_rd;
+  assign b_rd_en = ((is_state_reg == IS_B0) && b0_ready) || beat_rd;
   assign b_rd_idx = (is_state_reg == IS_B0) ? {LW{1'b0}} : inj_idx_reg;
 
 
@@ -312,9 +394,13 @@ module ozp_mont_issue #(
   assign is_bbank = is_bbank_reg;
   assign is_parity = is_parity_reg;
   assign rd_rows = rd_rows_reg;
-  assign row_copy = row_valid1_reg && (is_asrc_reg == `OZP_ASRC_RESULT);
-  assign row_copy_idx = row_idx1_reg;
-  assign row_copy_data = row_a1;
+  assign tap_copy = early_reg && issuing && res_take && res_first &&
+                    (cnt_rstart + 1'b1 == cnt_issued_reg);
+  assign row_copy = tap_copy || (row_valid1_reg && (is_asrc_reg == `OZP_ASRC_RESULT) &&
+                                 !(early_reg && (row_idx1_reg == {LW{1'b0}})));
+  assign row_copy_idx = tap_copy ? {LW{1'b0}} : row_idx1_reg;
+  assign row_copy_data = tap_copy ? res_t : row_a1;
   assign inj_idx = inj_idx_reg;
+  assign inj_any_rd = beat_rd;
 
 endmodule

@@ -2,7 +2,7 @@
 `include "ozp_defs.vh"
 
 module ozp_mont_pe #(
-    parameter PRM_W = 138
+    parameter PRM_W = 139
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -66,6 +66,7 @@ module ozp_mont_pe #(
   localparam P_RESULT = 129;
   localparam P_PARITY = 130;
   localparam P_ROW = 131;
+  localparam P_AB = 138;  // A word of row 0 is the B word of column 0
 
   // Beat flags carried down the pipeline
   localparam M_VALID = 0;
@@ -105,6 +106,10 @@ module ozp_mont_pe #(
   reg     [    LW-1:0] row1_reg;
   reg     [    LW-1:0] row2_reg;
   reg     [    LW-1:0] row3_reg;
+  reg                  zero1_reg;
+  reg                  zero2_reg;
+  reg                  zero3_reg;
+  reg     [      63:0] u2_reg;
 
   wire    [     127:0] ab_sum;
   wire    [     127:0] ab_carry;
@@ -187,7 +192,7 @@ module ozp_mont_pe #(
   assign start      = take && in_first;
   assign killed     = kill[in_slot] || !fifo_valid[in_slot];
   assign prm        = fifo_data[in_slot];
-  assign a_cur      = !start ? a_row_reg : (killed ? 64'd0 : prm[P_A+:64]);
+  assign a_cur      = !start ? a_row_reg : killed ? 64'd0 : prm[P_AB] ? in_b : prm[P_A+:64];
   assign plain_cur  = !start ? plain_row_reg : (!killed && prm[P_PLAIN]);
   assign result_cur = !start ? result_row_reg : (killed || prm[P_RESULT]);
   assign busy       = take;
@@ -249,9 +254,24 @@ module ozp_mont_pe #(
   end
 
   // STAGE 1, A*B COMPRESS
+  // Row 0 starts from T = 0, so its quotient is (a0*b0 mod 2^64)*n' and
+  // needs no factor from the slot. Its low word is resolved here.
   always @(posedge clk) begin
     ab_sum_reg   <= ab_sum;
     ab_carry_reg <= ab_carry;
+    u2_reg       <= ab_sum[63:0] + ab_carry[63:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zero1_reg <= 1'b0;
+      zero2_reg <= 1'b0;
+      zero3_reg <= 1'b0;
+    end else begin
+      zero1_reg <= start && (prm[P_ROW+:LW] == {LW{1'b0}});
+      zero2_reg <= zero1_reg;
+      zero3_reg <= zero2_reg;
+    end
   end
 
   // STAGE 2, T WORD ARRIVES, T0*N' TILES
@@ -262,7 +282,7 @@ module ozp_mont_pe #(
   assign high_sum    = {1'b0, ab_sum_reg[127:64]} + {1'b0, ab_carry_reg[127:64]};
   assign t_np        = nprime[meta_reg[2][M_SLOT]*64+:64];
   assign quot_second = meta_reg[4][M_VALID] && meta_reg[4][M_FIRST];
-  assign quot_a      = quot_second ? q_reg : in_t;
+  assign quot_a      = quot_second ? q_reg : zero2_reg ? u2_reg : in_t;
   assign quot_b      = quot_second ? n_reg[4] : t_np;
 
   ozp_mul64 u_quot (
@@ -281,7 +301,8 @@ module ozp_mont_pe #(
   // STAGE 3, QUOTIENT, COLUMN PRE-SUM AND Q*N TILES
   // Column 0 always sums to zero modulo 2^64 in Montgomery mode, so only its
   // carry is needed, and it follows from t0 + a*b0 without waiting for q*n0.
-  assign q_next = meta_reg[3][M_PLAIN] ? 64'd0 : quot_sum[63:0] + quot_carry[63:0] + v3_reg;
+  assign q_next = meta_reg[3][M_PLAIN] ? 64'd0 :
+                  quot_sum[63:0] + quot_carry[63:0] + (zero3_reg ? 64'd0 : v3_reg);
   assign carry_u = {1'b0, low3_reg[65:64]} +
                    {2'b00, !meta_reg[3][M_PLAIN] && (low3_reg[63:0] != 64'd0)};
 

@@ -4,7 +4,7 @@
 module ozp_mont_slot #(
     parameter NUM_PE = 8,
     parameter PE_W   = 3,
-    parameter PRM_W  = 138
+    parameter PRM_W  = 139
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,6 +50,12 @@ module ozp_mont_slot #(
     input  wire        inj_rd,
     output wire [63:0] inj_b,
     output wire [63:0] inj_n,
+
+    // FIRST ROW AFTER THE LAST ROW OF THE PREVIOUS PRODUCT
+    output wire            own_rd,
+    output wire            own_first,
+    output wire            own_last,
+    output wire [PE_W-1:0] own_pe,
 
     // RESULTS AND ROW EVENTS
     input wire                  res_valid,
@@ -193,6 +199,8 @@ module ozp_mont_slot #(
   wire                      b_rd_en;
   wire    [         LW-1:0] b_rd_idx;
   wire    [         LW-1:0] inj_idx;
+  wire                      inj_any_rd;
+  wire                      inj_here;
 
   // RESULTS
   reg     [         LW-1:0] res_idx_reg;
@@ -587,8 +595,14 @@ module ozp_mont_slot #(
       .inj_req      (inj_req),
       .inj_start    (inj_start),
       .inj_rd       (inj_rd),
+      .inj_any_rd   (inj_any_rd),
       .inj_b        (inj_b),
-      .inj_n        (inj_n)
+      .inj_n        (inj_n),
+      .inj_here     (inj_here),
+      .own_rd       (own_rd),
+      .own_first    (own_first),
+      .own_last     (own_last),
+      .own_pe       (own_pe)
   );
 
   // RESULTS
@@ -630,7 +644,7 @@ module ozp_mont_slot #(
       .load_bank   (rsp_bank),
       .load_first  (rsp_idx == {LW{1'b0}}),
       .load_data   (srsp_data),
-      .issue_valid (inj_start),
+      .issue_valid (inj_start || inj_here),
       .issue_parity(is_parity),
       .issue_asrc  (is_asrc),
       .issue_akeep (is_akeep),
@@ -736,7 +750,7 @@ module ozp_mont_slot #(
       .wr_en  (zeroing || (rsp_take && (rsp_target == TG_MOD))),
       .wr_addr(zeroing ? zero_idx_reg[6:0] : rsp_idx),
       .wr_data(zeroing ? 64'd0 : srsp_data),
-      .rd_en  (inj_rd),
+      .rd_en  (inj_any_rd),
       .rd_addr(inj_idx),
       .rd_data(mod_rd_data)
   );

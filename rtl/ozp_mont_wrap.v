@@ -2,8 +2,9 @@
 `include "ozp_defs.vh"
 
 module ozp_mont_wrap #(
-    parameter DEPTH = 256,
-    parameter AW    = 8
+    parameter NUM_PE = 8,
+    parameter DEPTH  = 256,
+    parameter AW     = 8
 ) (
     input wire                                clk,
     input wire                                rst_n,
@@ -41,6 +42,8 @@ module ozp_mont_wrap #(
   localparam LW = `OZP_LEN_W;
   localparam NREQ = NS + 1;
   localparam SRC_WRAP = 2'd0;
+  localparam integer PE_COUNT = NUM_PE;
+  localparam [3:0] CHAIN_GAP = 4'd6;  // shift of a chained first row
 
   wire               push;
   wire               desc_valid;
@@ -113,6 +116,33 @@ module ozp_mont_wrap #(
   reg     [    63:0] sel_n;
   integer            k;
 
+  // CHAIN GAPS
+  reg     [  LW-1:0] next_row_reg   [0:NS-1];
+  reg     [    LW:0] bound_reg      [0:NS-1];
+  reg     [  NS-1:0] shared_reg;
+  reg     [    LW:0] bound_after    [0:NS-1];
+  reg     [  NS-1:0] shared_next;
+  wire    [    LW:0] cut_bound;
+  wire               cut_shared;
+  wire               pick_slot;
+  wire    [    LW:0] pick_bound;
+  wire               pick_shared;
+  wire               entry_valid;
+  wire               entry_slot;
+  wire    [  LW-1:0] entry_row;
+  wire    [    LW:0] entry_bound;
+  wire    [  LW-1:0] entry_len;
+  wire    [    LW:0] entry_sum;
+  wire    [  LW-1:0] entry_next;
+  reg                run_gap_reg;
+  reg                beat_gap_reg;
+  reg                out_gap_reg;
+  reg                cut_gap_reg;
+  reg     [     3:0] hold_left_reg;
+  wire               cut_gap_now;
+  wire               gap_landing;
+  wire               gap_flight;
+
   // CUT-THROUGH
   // A row from the last element goes straight on to element 0, one skew
   // later like any other hop, when nothing is queued or on its way to element
@@ -121,7 +151,8 @@ module ozp_mont_wrap #(
   assign cut_len = len[in_slot*LW+:LW];
   assign cut_start  = in_valid && !in_result && in_first && fifo_empty && !cut_active_reg &&
                       !run_active_reg && !gap_reg && !beat_valid_reg && !out_valid_reg &&
-                      !land_short_reg && (inj_req == {NS{1'b0}});
+                      !land_short_reg && (inj_req == {NS{1'b0}}) &&
+                      ((hold_left_reg == 4'd0) || cut_shared);
   assign cut_beat = cut_start || cut_active_reg;
 
   always @(posedge clk) begin
@@ -226,7 +257,8 @@ module ozp_mont_wrap #(
   // beats land after it.
   assign pick_ok = !cut_active_reg || (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1}) ||
                    ((cut_left_reg == {{(LW - 2) {1'b0}}, 2'd2}) && !cut_short_reg);
-  assign pick = !run_active_reg && !gap_reg && pick_ok && (req != {NREQ{1'b0}});
+  assign pick = !run_active_reg && !gap_reg && pick_ok &&
+                (pick_shared || (!gap_flight && (hold_left_reg <= 4'd2))) && (req != {NREQ{1'b0}});
 
   ozp_rr_arb #(
       .N (NREQ),
@@ -299,6 +331,97 @@ module ozp_mont_wrap #(
       for (k = 0; k < NS; k = k + 1) begin
         slot_count_reg[k] <= slot_count_reg[k] + {{AW{1'b0}}, push && (in_slot == k[0])} -
                              {{AW{1'b0}}, pop && (issue_slot == k[0])};
+      end
+    end
+  end
+
+  // ENTRY ROW INDEX
+  // Each slot's rows enter element 0 in order, so the row index within the
+  // product follows from the last entry. When a product ends in a round
+  // before the last element, the next product's first row starts exactly
+  // CHAIN_GAP cycles late in the element after it, and so does the rest of
+  // the round. The next row to enter element 0 then waits CHAIN_GAP cycles,
+  // unless its own round shifts at the same element or an earlier one.
+  function automatic [LW:0] boundary;  // {ends in this round, element}
+    input [LW-1:0] row;
+    input [LW-1:0] length;
+    reg [LW:0] sum;
+    begin
+      sum      = {1'b0, row} + PE_COUNT[LW:0];
+      boundary = {(length >= PE_COUNT[LW-1:0]) && (sum > {1'b0, length}), length - row - 1'b1};
+    end
+  endfunction
+
+  // The candidates' flags are registered per slot, because a cut-through
+  // decision feeds element 0 in the same cycle.
+  assign cut_bound = bound_reg[in_slot];
+  assign cut_shared = shared_reg[in_slot];
+  assign pick_slot = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
+  assign pick_bound = (grant_id == SRC_WRAP) ? bound_reg[desc_slot] : {(LW + 1) {1'b0}};
+  assign pick_shared = (grant_id == SRC_WRAP) && shared_reg[desc_slot];
+
+  assign entry_valid = cut_start || pick;
+  assign entry_slot = cut_start ? in_slot : pick_slot;
+  assign entry_bound = cut_start ? cut_bound : pick_bound;
+  assign entry_len = len[entry_slot*LW+:LW];
+  assign entry_row = (cut_start || (grant_id == SRC_WRAP)) ? next_row_reg[entry_slot] : {LW{1'b0}};
+  assign entry_sum = {1'b0, entry_row} + PE_COUNT[LW:0];
+  assign entry_next  = (entry_sum >= {1'b0, entry_len}) ? entry_sum[LW-1:0] - entry_len :
+                       entry_sum[LW-1:0];
+
+  always @(*) begin
+    for (k = 0; k < NS; k = k + 1) begin
+      bound_after[k] = bound_reg[k];
+    end
+    bound_after[entry_slot] = boundary(entry_next, entry_len);
+    for (k = 0; k < NS; k = k + 1) begin
+      shared_next[k] = bound_after[k][LW] && entry_bound[LW] &&
+                       (bound_after[k][LW-1:0] <= entry_bound[LW-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < NS; k = k + 1) begin
+        next_row_reg[k] <= {LW{1'b0}};
+        bound_reg[k]    <= {(LW + 1) {1'b0}};
+        shared_reg[k]   <= 1'b0;
+      end
+    end else if (entry_valid) begin
+      next_row_reg[entry_slot] <= entry_next;
+      for (k = 0; k < NS; k = k + 1) begin
+        bound_reg[k]  <= bound_after[k];
+        shared_reg[k] <= shared_next[k];
+      end
+    end
+  end
+
+  assign cut_gap_now = cut_start ? cut_bound[LW] : cut_gap_reg;
+  assign gap_landing = (out_valid_reg && out_last_reg && out_gap_reg) ||
+                       (cut_beat && cut_gap_now && out_last);
+  assign gap_flight  = (run_active_reg && run_gap_reg) || (beat_valid_reg && beat_gap_reg) ||
+                       (out_valid_reg && out_gap_reg) || (cut_active_reg && cut_gap_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_gap_reg   <= 1'b0;
+      beat_gap_reg  <= 1'b0;
+      out_gap_reg   <= 1'b0;
+      cut_gap_reg   <= 1'b0;
+      hold_left_reg <= 4'd0;
+    end else begin
+      if (pick) begin
+        run_gap_reg <= pick_bound[LW];
+      end
+      beat_gap_reg <= run_active_reg ? run_gap_reg : (pick && pick_bound[LW]);
+      out_gap_reg  <= beat_gap_reg;
+      if (cut_start) begin
+        cut_gap_reg <= cut_bound[LW];
+      end
+      if (gap_landing) begin
+        hold_left_reg <= CHAIN_GAP;
+      end else if (hold_left_reg != 4'd0) begin
+        hold_left_reg <= hold_left_reg - 1'b1;
       end
     end
   end

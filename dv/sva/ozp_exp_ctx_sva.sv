@@ -1,0 +1,55 @@
+// Per-context invariants, bound into every context engine.
+module ozp_exp_ctx_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [4:0] state_reg,
+    input wire [2:0] ld_count_reg,
+    input wire       ld_rsp,
+    input wire       ld_req,
+    input wire       ld_taken,
+    input wire       alu_req,
+    input wire       alu_sent_reg,
+    input wire       alu_rsp,
+    input wire       st_req,
+    input wire       st_out_reg,
+    input wire       st_rsp,
+    input wire       slot_req,
+    input wire       slot_own_reg,
+    input wire       cmd_req,
+    input wire       win_req,
+    input wire       fm_stop,
+    input wire       fm_end,
+    input wire       dma_busy,
+    input wire       seq_drained,
+    input wire       wd_req
+);
+
+  localparam S_IDLE = 5'd0;
+  localparam S_DONE = 5'd17;
+  localparam S_DRAINED = 5'd19;
+
+  // one ALU operation and one store per context, responses only when expected
+  assert property (@(posedge clk) disable iff (!rst_n) alu_req |-> !alu_sent_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) alu_rsp |-> alu_sent_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) st_req |-> !st_out_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) st_rsp |-> st_out_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_rsp |-> (ld_count_reg != 3'd0) || (ld_req && ld_taken));
+  assert property (@(posedge clk) disable iff (!rst_n) slot_req |-> !slot_own_reg);
+
+  // a stopped context issues nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_stop |-> !(ld_req || alu_req || st_req || slot_req || cmd_req || win_req || wd_req));
+
+  // drained means nothing outstanding
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_drained |-> (ld_count_reg == 3'd0) && !alu_sent_reg && !st_out_reg && !dma_busy &&
+      !slot_own_reg);
+
+  // the fault manager ends a job only once it has drained
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_end |-> (state_reg == S_DRAINED) || (state_reg == S_IDLE) || (state_reg == S_DONE));
+
+endmodule
+
+bind ozp_exp_ctx ozp_exp_ctx_sva u_ctx_sva (.*);
