@@ -12,35 +12,37 @@ import re
 import subprocess
 import sys
 
-# Operators in the order they are tried on a drawn line.
+# Operators in the order they are tried on a drawn line. Each is a pattern
+# that matches the operator alone (not part of a longer one) and its stand-in.
 OPERATORS = [
-    ("==", "!="),
-    ("!=", "=="),
-    ("&&", "||"),
-    ("||", "&&"),
-    (" <= ", None),  # non-blocking assignment, never mutated
-    ("<", ">="),
-    (">", "<="),
-    (" + ", " - "),
-    (" - ", " + "),
-    (" & ", " | "),
-    (" | ", " & "),
-    ("1'b1", "1'b0"),
-    ("1'b0", "1'b1"),
-    ("~", ""),
-    ("!", ""),
+    (r"(?<![=!<>])==(?!=)", "!="),
+    (r"(?<![=!])!=(?!=)", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<=!>])<(?![<=])", ">="),
+    (r"(?<![>=<-])>(?![>=])", "<="),
+    (r"(?<=\s)\+(?=\s)", "-"),
+    (r"(?<=\s)-(?=\s)", "+"),
+    (r"(?<=\s)&(?=\s)", "|"),
+    (r"(?<=\s)\|(?=\s)", "&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"~(?![&|^])", ""),
+    (r"!(?!=)", ""),
 ]
 
-SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|integer|end|begin|else\s*$|\)|\(|assert)")
+SKIP = re.compile(
+    r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar"
+    r"|end|begin|else\s*$|\)|\(|assert)")
 
 
 def mutate(line):
-    for old, new in OPERATORS:
-        if new is None:
-            continue
-        if old in line.replace(" <= ", " \x00 "):
-            pos = line.replace(" <= ", " \x00 ").find(old)
-            return line[:pos] + new + line[pos + len(old):], old, new
+    code = line.split("//")[0]
+    for pattern, new in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            mutated = line[:match.start()] + new + line[match.end():]
+            return mutated, match.group(0), new
     return None
 
 

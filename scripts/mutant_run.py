@@ -6,11 +6,15 @@ cycle watchdog. A build error or a wall-clock time-out is not a kill and is
 reported as such.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import shutil
 import subprocess
 import sys
+
+# Build target that goes with each test target.
+BUILD_TARGET = {"test-array": "array-build", "test-top": "tb-build"}
 
 
 def main():
@@ -20,6 +24,7 @@ def main():
     parser.add_argument("--tests", nargs="*", help="run only rows whose test is one of these")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -33,8 +38,8 @@ def main():
         return 1
 
     root = os.getcwd()
-    killed = survived = broken = 0
-    for row in rows:
+
+    def run_one(row):
         work = os.path.join(args.work, row["id"])
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(root, work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -42,32 +47,37 @@ def main():
         lines = open(path).read().split("\n")
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']} line gone: {row['file']}:{row['line']}")
-            broken += 1
-            continue
+            return "gone", "line gone"
         lines[index] = lines[index].replace(row["old"], row["new"])
         open(path, "w").write("\n".join(lines))
-
-        build = subprocess.run(["make", "-C", work, f"{row['test']}-build"],
+        build = subprocess.run(["make", "-C", work, BUILD_TARGET[row["test"]]],
                                capture_output=True, text=True)
         if build.returncode != 0:
-            print(f"{row['id']} does not build")
-            broken += 1
-            continue
+            return "broken", "does not build"
         try:
             run = subprocess.run(["make", "-C", work, row["test"]], capture_output=True,
                                  text=True, timeout=args.timeout)
         except subprocess.TimeoutExpired:
-            print(f"{row['id']} wall-clock time-out, not a kill")
-            survived += 1
-            continue
-        if run.returncode != 0:
-            print(f"{row['id']} killed by {row['test']}")
-            killed += 1
-        else:
-            print(f"{row['id']} SURVIVED {row['test']}: {row['file']}:{row['line']}")
-            survived += 1
+            return "survived", "wall-clock time-out, not a kill"
+        log = run.stdout + run.stderr
+        open(os.path.join(args.work, row["id"] + ".log"), "w").write(log)
         shutil.rmtree(work, ignore_errors=True)
+        if run.returncode != 0:
+            return "killed", "killed by " + row["test"]
+        return "survived", "SURVIVED " + row["test"]
+
+    os.makedirs(args.work, exist_ok=True)
+    killed = survived = broken = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    for row, (verdict, text) in zip(rows, results):
+        print(f"{row['id']} {row['file']}:{row['line']} {text}")
+        if verdict == "killed":
+            killed += 1
+        elif verdict == "survived":
+            survived += 1
+        else:
+            broken += 1
 
     print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
     print(f"{killed} passed, {survived} failed")
