@@ -161,6 +161,8 @@ Descriptor and completion (rings to DMA)
   at bits 8k+7:8k). ``cpl_rsp_valid`` pulses with the write response,
   ``cpl_rsp_err`` for an error.
 * One descriptor and one completion can be outstanding at a time.
+* ``desc_issued`` pulses in the cycle of the descriptor read's AR handshake. The
+  job's cycle count starts there.
 
 Operand load and result store (sequencer to DMA)
 ------------------------------------------------

@@ -619,11 +619,10 @@ A completion record is 16 bytes, little-endian.
      - reserved
      - 0
 
-CYCLES counts from the cycle in which the descriptor's read is handed to the
-block's memory master to the cycle in which the completion record is handed to
-it. Measured at the ports, it differs from the number of cycles between the
-descriptor's AR handshake and the completion's AW handshake by at most 32, as
-long as neither channel is held off by the memory for more than 16 cycles at a
+CYCLES counts from the descriptor's AR handshake to the cycle in which the
+block forms the completion record. It is never more than the number of cycles
+from the descriptor's AR handshake to the completion's AW handshake, and at most
+32 less as long as the memory holds off no channel for more than 16 cycles at a
 time.
 
 Memory master

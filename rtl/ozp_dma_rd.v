@@ -24,6 +24,7 @@ module ozp_dma_rd (
     output wire [`OZP_DESC_W-1:0] desc_rsp_data,
     output wire                   desc_rsp_err,
     output wire                   desc_busy,
+    output wire                   desc_issued,
 
     // LOAD REQUESTS
     input  wire                    ld_req_valid,
@@ -182,6 +183,7 @@ module ozp_dma_rd (
   );
 
   assign m_axi_arvalid = rst_n && ar_valid_reg;
+  assign desc_issued   = rst_n && ar_valid_reg && ar_desc_reg && m_axi_arready;
   assign m_axi_araddr  = ar_addr_reg;
   assign m_axi_arlen   = ar_len_reg;
 

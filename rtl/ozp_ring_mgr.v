@@ -44,6 +44,7 @@ module ozp_ring_mgr (
     input  wire                   desc_rsp_valid,
     input  wire [`OZP_DESC_W-1:0] desc_rsp_data,
     input  wire                   desc_rsp_err,
+    input  wire                   desc_issued,
 
     // JOBS
     output wire                   job_valid,
@@ -192,7 +193,6 @@ module ozp_ring_mgr (
   );
 
   // DESCRIPTOR FETCH
-  wire          desc_take;
   wire          desc_done;
   wire          job_take;
   wire [NR-1:0] fetch_ring;
@@ -200,11 +200,10 @@ module ozp_ring_mgr (
   wire [NR-1:0] fetch_done;
   wire [NR-1:0] job_started;
 
-  assign desc_take      = (fetch_state_reg == FS_REQ) & desc_req_ready;
   assign desc_done      = (fetch_state_reg == FS_WAIT) & desc_rsp_valid;
   assign job_take       = (fetch_state_reg == FS_JOB) & job_ready;
   assign fetch_ring     = {{(NR - 1) {1'b0}}, 1'b1} << fetch_ring_reg;
-  assign fetch_start    = desc_take ? fetch_ring : {NR{1'b0}};
+  assign fetch_start    = ((fetch_state_reg == FS_WAIT) & desc_issued) ? fetch_ring : {NR{1'b0}};
   assign fetch_done     = desc_done ? fetch_ring : {NR{1'b0}};
   assign job_started    = job_take ? fetch_ring : {NR{1'b0}};
 
@@ -564,7 +563,7 @@ module ozp_ring_mgr (
             retried_reg <= done_retried_reg;
           end
 
-          // Job cycles, counted from the descriptor request
+          // Job cycles, counted from the descriptor's AR handshake
           if (fetch_start[r]) begin
             cycles_reg <= {{(YW - 1) {1'b0}}, 1'b1};
           end else if ((state_reg != RS_IDLE) && !(&cycles_reg)) begin

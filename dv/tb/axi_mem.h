@@ -1,0 +1,148 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+// AXI4 pins seen from the memory, one cycle's values
+struct AxiPins {
+  // MASTER TO MEMORY
+  bool awvalid = false;
+  uint32_t awid = 0;
+  uint64_t awaddr = 0;
+  uint32_t awlen = 0, awsize = 0, awburst = 0, awlock = 0, awcache = 0, awprot = 0, awqos = 0;
+  bool wvalid = false;
+  std::array<uint8_t, 16> wdata{};
+  uint32_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+  bool arvalid = false;
+  uint32_t arid = 0;
+  uint64_t araddr = 0;
+  uint32_t arlen = 0, arsize = 0, arburst = 0, arlock = 0, arcache = 0, arprot = 0, arqos = 0;
+  bool rready = false;
+
+  // MEMORY TO MASTER
+  bool awready = false, wready = false;
+  bool bvalid = false;
+  uint32_t bid = 0, bresp = 0;
+  bool arready = false;
+  bool rvalid = false;
+  uint32_t rid = 0, rresp = 0;
+  std::array<uint8_t, 16> rdata{};
+  bool rlast = false;
+};
+
+// Probability that the memory offers READY or VALID in a cycle
+struct Backpressure {
+  double ar_ready = 1.0;
+  double aw_ready = 1.0;
+  double w_ready = 1.0;
+  double r_valid = 1.0;
+  double b_valid = 1.0;
+  double stall_chance = 0.0;  // chance per cycle that a channel starts a stall
+  unsigned stall_max = 0;     // longest stall in cycles
+};
+
+enum : uint32_t { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
+
+struct ErrorRange {
+  uint64_t low, high;  // bytes [low, high)
+  uint32_t resp;
+  bool on_read, on_write;
+};
+
+class MemListener {
+ public:
+  virtual ~MemListener() = default;
+  virtual void on_ar(uint64_t addr, unsigned beats, uint64_t cycle) = 0;
+  virtual void on_aw(uint64_t addr, unsigned beats, uint64_t cycle) = 0;
+  virtual void on_w_byte(uint64_t burst_addr, uint64_t addr, uint8_t value, uint64_t cycle) = 0;
+  virtual void on_b(uint64_t burst_addr, unsigned beats, uint32_t resp, uint64_t cycle) = 0;
+  virtual void on_error(uint64_t cycle, const std::string& text) = 0;
+};
+
+class AxiMem {
+ public:
+  static constexpr unsigned kBeatBytes = 16;
+
+  AxiMem(uint64_t seed, MemListener* listener);
+
+  // BACKDOOR
+  uint8_t read_byte(uint64_t addr) const;
+  void write_byte(uint64_t addr, uint8_t value);
+  void write_bytes(uint64_t addr, const std::vector<uint8_t>& bytes);
+  std::vector<uint8_t> read_bytes(uint64_t addr, size_t length) const;
+
+  // CONFIGURATION
+  void set_backpressure(const Backpressure& bp) { bp_ = bp; }
+  void add_error(const ErrorRange& range) { errors_.push_back(range); }
+  void clear_errors() { errors_.clear(); }
+  uint32_t beat_resp(uint64_t beat_addr, bool is_read) const;
+  bool range_has_error(uint64_t addr, uint64_t length, bool is_read) const;
+  unsigned latency = 100;
+
+  // CYCLE INTERFACE
+  void reset();
+  void drive(AxiPins& pins);
+  void edge(const AxiPins& pins, uint64_t cycle, bool in_reset);
+  bool idle() const { return reads_.empty() && writes_.empty(); }
+  uint64_t max_reads_outstanding() const { return max_reads_; }
+  unsigned last_ar_wait = 0, last_aw_wait = 0;  // VALID cycles before the handshake
+
+ private:
+  struct ReadBurst {
+    uint64_t addr;
+    unsigned beats;
+    uint64_t first_cycle;
+    unsigned next_beat;
+  };
+  struct WriteBurst {
+    uint64_t addr;
+    unsigned beats;
+    uint64_t first_cycle;
+    unsigned beats_received;
+    uint32_t resp;
+  };
+  struct Held {
+    bool pending = false;
+    uint64_t addr = 0;
+    uint32_t len = 0, other = 0;
+    std::array<uint8_t, 16> data{};
+    uint32_t strb = 0;
+    bool last = false;
+  };
+
+  bool chance(double p) { return p >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  bool offer(unsigned channel, double p);
+  void check_address(const char* channel, uint64_t addr, uint32_t len, uint32_t size,
+                     uint32_t burst, uint32_t id, uint32_t lock, uint32_t cache, uint32_t prot,
+                     uint32_t qos, uint64_t cycle);
+  void error(uint64_t cycle, const std::string& text) { listener_->on_error(cycle, text); }
+
+  std::mt19937_64 rng_;
+  MemListener* listener_;
+  Backpressure bp_;
+  std::vector<ErrorRange> errors_;
+  mutable std::unordered_map<uint64_t, std::array<uint8_t, 4096>> pages_;
+
+  std::deque<ReadBurst> reads_;
+  std::deque<WriteBurst> writes_;
+  uint64_t max_reads_ = 0;
+
+  // slave outputs of the current cycle
+  bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;
+  bool r_valid_ = false, b_valid_ = false;
+  std::array<uint8_t, 16> r_data_{};
+  uint32_t r_resp_ = 0, b_resp_ = 0;
+  bool r_last_ = false;
+
+  // master payloads waiting for READY
+  Held held_ar_, held_aw_, held_w_;
+  unsigned ar_wait_ = 0, aw_wait_ = 0;
+  unsigned stall_[5] = {0, 0, 0, 0, 0};  // AR, AW, W, R, B
+};

@@ -1,0 +1,46 @@
+TB_DIR        := dv/tb
+TB_BUILD      := $(BUILD)/tb
+TB_OBJ        := $(TB_BUILD)/obj
+TB_SIM        := $(TB_OBJ)/Vozp_pka
+TB_SELFTEST   := $(TB_BUILD)/selftest
+TB_CASES      := dv/tests/cases/ci.list
+ifeq ($(TOP_SET),full)
+TB_CASES      += dv/tests/cases/full.list
+endif
+TB_CXX        ?= g++
+TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
+TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
+TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp)
+TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
+
+# Bound checkers, in the order Verilator reads them
+TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv ozp_pka_binds.sv
+TB_SVA        := $(wildcard $(addprefix dv/sva/,$(TB_SVA_NAMES)))
+
+# RTL warnings are judged by make lint, so they do not stop the test build.
+TB_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
+                 --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
+                 -Mdir $(TB_OBJ) -CFLAGS "$(TB_CXXFLAGS) -I$(CURDIR)/$(TB_DIR)" -LDFLAGS -lcrypto
+
+.PHONY: test-top test-top-model tb-build
+
+TEST_TARGETS += test-top
+
+$(TB_SELFTEST): $(TB_MODEL_SRCS) $(TB_HDRS)
+	@mkdir -p $(TB_BUILD)
+	$(TB_CXX) $(TB_CXXFLAGS) -o $@ $(TB_MODEL_SRCS) -lcrypto
+
+$(TB_SIM): $(TB_SRCS) $(TB_HDRS) $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/*/*.v) $(TB_SVA)
+	@mkdir -p $(TB_OBJ)
+	$(VERILATOR) $(TB_VFLAGS) $(TB_SVA) $(addprefix $(CURDIR)/,$(TB_SRCS))
+
+tb-build: $(TB_SIM)
+
+# Model and memory self-tests alone, without the design
+test-top-model: $(TB_SELFTEST)
+	$(TB_SELFTEST) $(TB_CASES)
+
+test-top:
+	@$(if $(TB_SVA),,echo "test-top: no bound checkers in dv/sva, running without them")
+	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
+	$(TB_SIM) +verilator+rand+reset+2 $(TB_CASES)

@@ -1,0 +1,31 @@
+#include <cstdio>
+#include <string>
+
+#include "cases.h"
+#include "verilated.h"
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<Case> cases;
+  std::string only;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg == "--only" && i + 1 < argc) {
+      only = argv[++i];
+    } else if (arg.rfind("+", 0) == 0) {
+      continue;
+    } else {
+      std::string error;
+      std::vector<Case> more = read_cases(arg, &error);
+      if (!error.empty()) {
+        printf("ERROR: %s\n", error.c_str());
+        printf("top: 0 passed, 1 failed\n");
+        return 1;
+      }
+      cases.insert(cases.end(), more.begin(), more.end());
+    }
+  }
+  register_model_tests();
+  register_top_tests();
+  return run_cases(cases, only);
+}

@@ -1,0 +1,1188 @@
+#include <cstdio>
+#include <map>
+#include <random>
+
+#include "bench.h"
+#include "cases.h"
+#include "ref_openssl.h"
+
+namespace {
+
+// MEMORY LAYOUT
+const uint64_t kSqBase = 0x0000000100000000ull;
+const uint64_t kCqBase = 0x0000000100800000ull;
+const uint64_t kDataBase = 0x0000000200000000ull;
+
+std::string hex(uint64_t value) {
+  char buffer[24];
+  snprintf(buffer, sizeof buffer, "0x%llx", (unsigned long long)value);
+  return buffer;
+}
+
+Backpressure backpressure(long level) {
+  if (level <= 0) return Backpressure();
+  if (level == 1) return Backpressure{0.7, 0.7, 0.7, 0.7, 0.7, 0.0, 0};
+  if (level == 2) return Backpressure{0.3, 0.4, 0.3, 0.3, 0.3, 0.0, 0};
+  // mostly ready, with stalls of up to 60 cycles
+  return Backpressure{0.9, 0.9, 0.9, 0.9, 0.9, 0.01, 60};
+}
+
+BenchOptions options(const Case& c) {
+  BenchOptions o;
+  o.seed = c.seed();
+  o.bp = backpressure(c.get("bp", 1));
+  o.trace_jobs = c.get("trace", 0);
+  o.clear_in_traffic = c.get("clear", 0);
+  return o;
+}
+
+// Places operand strings at chosen byte alignments with random gaps.
+class Placer {
+ public:
+  Placer(Bench& bench, bool fixed = false) : bench_(bench), next_(kDataBase), fixed_(fixed) {}
+
+  uint64_t place(const std::vector<uint8_t>& bytes, int align) {
+    std::mt19937_64& rng = bench_.rng();
+    // Every string starts a new page at the same offset, so equal jobs move equal beats.
+    if (fixed_) {
+      uint64_t addr = ((next_ + 4095) & ~4095ull) + (align < 0 ? 0 : unsigned(align));
+      bench_.mem().write_bytes(addr, bytes);
+      next_ = addr + bytes.size();
+      return addr;
+    }
+    uint64_t addr = next_ + 16 * (rng() % 8);
+    // sometimes start just below a 4 KB boundary
+    if (rng() % 4 == 0) addr = ((addr + 4095) & ~4095ull) + 4096 - 16 * (1 + rng() % 4);
+    addr = (addr & ~15ull) + (align < 0 ? rng() % 16 : unsigned(align));
+    bench_.mem().write_bytes(addr, bytes);
+    next_ = addr + bytes.size() + 16;
+    return addr;
+  }
+
+  uint64_t reserve(size_t length, int align) {
+    std::vector<uint8_t> junk(length);
+    for (auto& b : junk) b = uint8_t(bench_.rng()());
+    return place(junk, align);
+  }
+
+ private:
+  Bench& bench_;
+  uint64_t next_;
+  bool fixed_;
+};
+
+// Random odd modulus of exactly s words, top word nonzero
+BigNum random_modulus(unsigned s, std::mt19937_64& rng, bool full_top) {
+  unsigned bits = full_top ? 64 * s : 64 * (s - 1) + 1 + unsigned(rng() % 64);
+  if (s == 1 && bits < 2) bits = 2;
+  BigNum n = BigNum::random_bits(bits, rng);
+  n = BigNum::add(n, BigNum::power_of_two(bits - 1));
+  if (n.bit_length() > bits) n = BigNum::sub(n, BigNum::power_of_two(bits - 1));
+  if (!n.is_odd()) n = BigNum::add(n, BigNum(1));
+  if (n.bit_length() > 64 * s) n = BigNum::sub(n, BigNum(2));
+  if (n < BigNum(3)) n = BigNum(3);
+  return n;
+}
+
+struct JobSpec {
+  uint8_t opcode = OP_MODEXP;
+  uint8_t flags = 0;
+  unsigned window = 1;
+  unsigned s = 1;
+  BigNum n, a, b, x;
+  unsigned x_bits = 1;
+  int align = -1;         // operand alignment mod 16, -1 random
+  int result_align = -1;  // result alignment mod 16, -1 random
+  bool r2n = false;
+  bool garbage_above = true;  // set exponent bits above X_BITS
+};
+
+JobSpec long_job(std::mt19937_64& rng, unsigned s, unsigned x_bits);
+
+// Writes the operands to memory and builds the descriptor.
+Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec) {
+  std::mt19937_64& rng = bench.rng();
+  Descriptor d;
+  d.set(D_OPCODE, 1, spec.opcode);
+  d.set(D_FLAGS, 1, spec.flags | (spec.r2n ? FLAG_R2N : 0));
+  d.set(D_WINDOW, 1, spec.window);
+  d.set(D_TAG, 4, rng() & 0xffffffff);
+  d.set(D_NWORDS, 2, spec.s);
+  d.set(D_XBITS, 2, spec.x_bits);
+
+  // unused pointers aim at memory that no job owns
+  for (unsigned offset = D_PTR_RESULT; offset < 128; offset += 8) d.set(offset, 8, 0x0000000700000000ull + rng() % 0x100000);
+
+  const size_t length = 8ull * spec.s;
+  d.set(D_PTR_N, 8, placer.place(spec.n.to_be(length), spec.align));
+  d.set(D_PTR_A, 8, placer.place(spec.a.to_be(length), spec.align));
+  if (spec.opcode == OP_MODMUL || spec.opcode == OP_MULTIEXP)
+    d.set(D_PTR_B, 8, placer.place(spec.b.to_be(length), spec.align));
+  if (spec.opcode == OP_MODEXP || spec.opcode == OP_MULTIEXP) {
+    size_t x_length = (spec.x_bits + 7) / 8;
+    std::vector<uint8_t> x_bytes = spec.x.low_bits(spec.x_bits).to_be(x_length);
+    if (spec.garbage_above && spec.x_bits % 8) x_bytes[0] |= uint8_t(0xff << (spec.x_bits % 8));
+    d.set(D_PTR_X, 8, placer.place(x_bytes, spec.align));
+  }
+  if (spec.r2n) d.set(D_PTR_R2N, 8, placer.place(r_squared(spec.n, spec.s).to_be(length), spec.align));
+  d.set(D_PTR_RESULT, 8, placer.reserve(length, spec.result_align));
+  return d;
+}
+
+// Cycle allowance for a job, from the watchdog bound of the architecture note
+uint64_t job_allowance(const Descriptor& d) {
+  uint64_t length = d.n_words() + 1;
+  uint64_t products = (d.opcode() == OP_MODEXP || d.opcode() == OP_MODMUL) && d.n_words() >= 1 && d.n_words() <= 64 &&
+                              d.window() >= 1 && d.window() <= 5 && d.x_bits() >= 1
+                          ? schedule_products(d)
+                          : 4;
+  return 2 * products * length * (length + 73) + 16 * 8 * (length + 8) + 200 * 8 * (length + 8) + 20000;
+}
+
+uint64_t allowance(Bench& bench) {
+  uint64_t total = 10000;
+  for (const Job& job : bench.jobs()) total += job_allowance(job.desc);
+  return total;
+}
+
+unsigned finish(Bench& bench, bool ran) {
+  if (ran) {
+    bench.check_quiescent();
+    bench.clear_interrupts();
+  }
+  for (const Job& job : bench.jobs()) {
+    if (!job.completed && !job.lost) bench.fail(job.label + ": no completion");
+  }
+  return bench.error_count();
+}
+
+void start(Bench& bench, unsigned sq_log2 = 5, unsigned cq_log2 = 5, bool irq_enable = true) {
+  bench.reset(8);
+  RingSetup ring;
+  ring.sq_base = kSqBase;
+  ring.cq_base = kCqBase;
+  ring.sq_log2 = sq_log2;
+  ring.cq_log2 = cq_log2;
+  ring.irq_enable = irq_enable;
+  bench.setup_ring(0, ring);
+  bench.enable(true);
+}
+
+BigNum all_ones(unsigned bits) { return BigNum::sub(BigNum::power_of_two(bits), BigNum(1)); }
+
+// Exponent of x_bits bits whose top window is not the last table entry
+BigNum top_window_differs(unsigned x_bits, unsigned w, std::mt19937_64& rng) {
+  BigNum x = BigNum::random_bits(x_bits, rng);
+  unsigned windows = (x_bits + w - 1) / w, shift = (windows - 1) * w;
+  unsigned top = 0;
+  for (unsigned i = 0; i < w; i++) top |= unsigned(x.bit(shift + i)) << i;
+  if (top == (1u << w) - 1) x = BigNum::sub(x, BigNum::power_of_two(shift));
+  if (x.is_zero()) x = BigNum(1);
+  return x;
+}
+
+// Every product of L words processes at least L columns in each of its L rows.
+void check_busy(Bench& bench, uint32_t before) {
+  uint64_t low_bound = 0;
+  for (const Job& job : bench.jobs()) {
+    if (!job.completed || job.record.status != ST_OK) continue;
+    uint64_t length = job.desc.n_words() + 1;
+    low_bound += uint64_t(schedule_products(job.desc)) * length * length;
+  }
+  uint32_t after = bench.reg_read(R_BUSY_LO);
+  uint64_t busy = uint32_t(after - before);
+  if (low_bound < (1ull << 32) && busy < low_bound)
+    bench.fail("BUSY_LO advanced " + std::to_string(busy) + ", below the " + std::to_string(low_bound) +
+               " column cycles of the jobs' products");
+}
+
+// REGISTERS
+
+unsigned test_registers(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  auto expect = [&](uint32_t addr, uint32_t want, const char* what) {
+    uint32_t got = bench.reg_read(addr);
+    if (got != want) bench.fail(std::string(what) + " reads " + hex(got) + ", expected " + hex(want));
+  };
+  uint32_t first_status = bench.reg_read(R_STATUS);
+  if (first_status & 2) bench.fail("INIT_DONE set right after reset, before the scrub");
+  expect(R_ID, 0x4f5a5031, "ID");
+  expect(R_CONFIG, 8 | (4 << 8) | (uint32_t(c.get("num_pe", 8)) << 16), "CONFIG");
+  expect(R_CTRL, 0, "CTRL");
+  expect(R_INT_STATUS, 0, "INT_STATUS");
+  expect(R_INT_ENABLE, 0, "INT_ENABLE");
+  expect(R_WD_ALLOW, 256, "WD_ALLOW");
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) expect(addr, 0, "fault counter");
+  expect(0x04c, 0, "unmapped 0x04c");
+  expect(0x0fc, 0, "unmapped 0x0fc");
+  expect(0x130, 0, "unmapped ring offset 0x130");
+  expect(0x33c, 0, "unmapped ring gap 0x33c");
+  expect(0xffc, 0, "unmapped 0xffc");
+  for (unsigned ring = 0; ring < 8; ring++) {
+    for (uint32_t offset = 0; offset < 0x30; offset += 4) expect(ring_reg(ring, offset), offset == RR_SIZE ? 0x0101 : 0, "ring register");
+  }
+
+  // read-only fields, strobes and clamps
+  bench.reg_write(R_ID, 0);
+  expect(R_ID, 0x4f5a5031, "ID after write");
+  bench.reg_write(R_WD_ALLOW, 0xaabbccdd, 0x2);
+  expect(R_WD_ALLOW, 0x0000cc00, "WD_ALLOW after a one-byte write");
+  bench.reg_write(R_WD_ALLOW, 256);
+  bench.reg_write(R_INT_ENABLE, 0xffffffff);
+  expect(R_INT_ENABLE, 0x10000, "INT_ENABLE");
+  bench.reg_write(R_INT_ENABLE, 0);
+  bench.reg_write(ring_reg(3, RR_SIZE), 0x0d00);
+  expect(ring_reg(3, RR_SIZE), 0x0c01, "SIZE clamped to 1..12");
+  bench.reg_write(ring_reg(3, RR_CQ_HEAD), 0xffff);
+  expect(ring_reg(3, RR_CQ_HEAD), 0xfff, "CQ_HEAD with 4,096 entries");
+  bench.reg_write(ring_reg(3, RR_CQ_HEAD), 0);
+  bench.reg_write(ring_reg(3, RR_SIZE), 0x0102);
+  bench.reg_write(ring_reg(3, RR_SQ_TAIL), 0xfff);
+  expect(ring_reg(3, RR_SQ_TAIL), 3, "SQ_TAIL above SQ_LOG2");
+  bench.reg_write(ring_reg(3, RR_SQ_TAIL), 0);
+  bench.reg_write(ring_reg(3, RR_SQ_BASE_LO), 0xffffffff);
+  expect(ring_reg(3, RR_SQ_BASE_LO), 0xffffff80, "SQ_BASE_LO");
+  bench.reg_write(ring_reg(3, RR_CQ_BASE_LO), 0xffffffff);
+  expect(ring_reg(3, RR_CQ_BASE_LO), 0xfffffff0, "CQ_BASE_LO");
+  bench.reg_write(ring_reg(3, RR_CQ_BASE_LO), 0);
+  bench.reg_write(ring_reg(3, RR_SQ_BASE_LO), 0);
+  expect(ring_reg(3, RR_CMD), 0, "CMD");
+
+  // base and size are locked while the ring is enabled (global ENABLE stays 0)
+  bench.reg_write(ring_reg(5, RR_CTRL), 1);
+  bench.reg_write(ring_reg(5, RR_SQ_BASE_HI), 0x1234);
+  bench.reg_write(ring_reg(5, RR_SIZE), 0x0303);
+  expect(ring_reg(5, RR_SQ_BASE_HI), 0, "SQ_BASE_HI written while enabled");
+  expect(ring_reg(5, RR_SIZE), 0x0101, "SIZE written while enabled");
+  bench.reg_write(ring_reg(5, RR_CTRL), 0);
+
+  // A read that meets a write of the same register returns the old value. Reads
+  // accepted after the write's response return the new one.
+  uint32_t value = 0x100;
+  unsigned same_cycle = 0;
+  for (int i = 0; i < 40; i++) {
+    uint32_t next = 0x1000 + uint32_t(i);
+    Bench::Overlap o = bench.write_and_read(R_WD_ALLOW, next, R_WD_ALLOW);
+    if (o.read_accept <= o.write_accept && o.read_data != value)
+      bench.fail("WD_ALLOW read with the write gives " + hex(o.read_data) + ", expected the old " + hex(value));
+    if (o.read_accept > o.write_done && o.read_data != next)
+      bench.fail("WD_ALLOW read after the write's response gives " + hex(o.read_data));
+    same_cycle += o.read_accept == o.write_accept;
+    value = next;
+  }
+  if (!same_cycle) bench.fail("no read met a write in the same cycle; the overlap case was not reached");
+  bench.reg_write(R_WD_ALLOW, 256);
+
+  // the cycle counter follows the clock
+  uint32_t low0 = bench.reg_read(R_CYCLE_LO);
+  uint64_t at0 = bench.last_read_accept();
+  bench.ticks(1000);
+  uint32_t low1 = bench.reg_read(R_CYCLE_LO);
+  uint64_t at1 = bench.last_read_accept();
+  int64_t drift = int64_t(low1 - low0) - int64_t(at1 - at0);
+  if (drift < -2 || drift > 2)
+    bench.fail("CYCLE_LO advanced " + std::to_string(low1 - low0) + " over " + std::to_string(at1 - at0) + " cycles");
+  expect(R_CYCLE_HI, 0, "CYCLE_HI");
+  expect(R_BUSY_LO, 0, "BUSY_LO with no job");
+
+  // INIT_DONE within the scrub time
+  uint64_t start = bench.cycle();
+  while (!(bench.reg_read(R_STATUS) & 2) && bench.cycle() < start + 6000) bench.ticks(50);
+  uint32_t status = bench.reg_read(R_STATUS);
+  if (status != 3) bench.fail("STATUS " + hex(status) + " after the scrub, expected IDLE and INIT_DONE");
+  return bench.error_count();
+}
+
+// MODEXP AND MODMUL
+
+// Directed values at one size: special bases and exponents, each w
+unsigned test_modexp(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 1));
+  const std::vector<long> windows = c.list("w", {1, 2, 3, 4, 5});
+  const unsigned x_bits = unsigned(c.get("xbits", std::min(64 * s, 256u)));
+  const long r2n = c.get("r2n", 2);  // 0 absent, 1 supplied, 2 both
+  const std::string mix = c.text("mix", "special");
+  const long random_jobs = c.get("random", 1);
+
+  unsigned index = 0;
+  auto add = [&](JobSpec spec, const std::string& what) {
+    spec.s = s;
+    spec.r2n = r2n == 2 ? (index % 2) : r2n == 1;
+    std::string label = what + " s=" + std::to_string(s) + " w=" + std::to_string(spec.window) +
+                        (spec.r2n ? " r2n" : "") + " #" + std::to_string(index++);
+    bench.add_job(0, build(bench, placer, spec), label);
+  };
+  for (long w : windows) {
+    BigNum n = random_modulus(s, rng, rng() % 2);
+    JobSpec spec;
+    spec.window = unsigned(w);
+    spec.n = n;
+    spec.x_bits = x_bits;
+    if (mix == "special") {
+      spec.a = BigNum::random_below(n, rng);
+      spec.x = top_window_differs(x_bits, unsigned(w), rng);
+      add(spec, "modexp top-window");
+      spec.a = BigNum(0);
+      add(spec, "modexp base-0");
+      spec.a = BigNum::sub(n, BigNum(1));
+      spec.x = all_ones(x_bits);
+      add(spec, "modexp base-N-1 ones");
+      spec.a = BigNum::random_below(n, rng);
+      spec.x = BigNum(1);
+      add(spec, "modexp exp-1 padded");
+      spec.x_bits = 1;
+      add(spec, "modexp exp-1 short");
+      spec.x_bits = x_bits;
+    }
+    for (long i = 0; i < random_jobs; i++) {
+      spec.n = random_modulus(s, rng, rng() % 2);
+      spec.a = BigNum::random_below(spec.n, rng);
+      spec.x = BigNum::random_bits(x_bits, rng);
+      if (spec.x.is_zero()) spec.x = BigNum(1);
+      add(spec, "modexp random");
+    }
+  }
+  uint32_t busy_before = bench.reg_read(R_BUSY_LO);
+  bool ran = bench.run_jobs(allowance(bench));
+  check_busy(bench, busy_before);
+  return finish(bench, ran);
+}
+
+unsigned test_modmul(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const std::vector<long> sizes = c.list("s", {1, 2, 3});
+  const long count = c.get("count", 3);
+  unsigned index = 0;
+  for (long s : sizes) {
+    for (long i = 0; i < count; i++) {
+      JobSpec spec;
+      spec.opcode = OP_MODMUL;
+      spec.s = unsigned(s);
+      spec.window = 1 + unsigned(rng() % 5);
+      spec.n = random_modulus(spec.s, rng, i % 2);
+      spec.a = i == 0 ? BigNum(0) : BigNum::random_below(spec.n, rng);
+      spec.b = i == 1 ? BigNum::sub(spec.n, BigNum(1)) : BigNum::random_below(spec.n, rng);
+      if (i == 2) spec.a = BigNum::sub(spec.n, BigNum(1));
+      spec.r2n = index % 2;
+      bench.add_job(0, build(bench, placer, spec), "modmul s=" + std::to_string(s) + " #" + std::to_string(index++));
+    }
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// Operands and results at every byte alignment mod 16
+unsigned test_align(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 3));
+  const std::string opcode = c.text("op", "modmul");
+  for (int align = 0; align < 16; align++) {
+    JobSpec spec;
+    spec.opcode = opcode == "modexp" ? OP_MODEXP : OP_MODMUL;
+    spec.s = s;
+    spec.window = 2;
+    spec.n = random_modulus(s, rng, true);
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+    spec.x_bits = 8 + unsigned(rng() % 24);
+    spec.x = BigNum::random_bits(spec.x_bits, rng);
+    if (spec.x.is_zero()) spec.x = BigNum(3);
+    spec.align = align;
+    spec.result_align = (align * 7 + 3) % 16;
+    spec.r2n = align % 2;
+    bench.add_job(0, build(bench, placer, spec), opcode + " align=" + std::to_string(align));
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// ARGUMENT CHECKS
+
+unsigned test_args(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 2));
+  const bool modmul_window = c.get("modmul_window", 1);
+
+  auto good = [&](uint8_t opcode) {
+    JobSpec spec;
+    spec.opcode = opcode;
+    spec.s = s;
+    spec.window = 2;
+    spec.n = random_modulus(s, rng, true);
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+    spec.x_bits = 20;
+    spec.x = BigNum(0x9a5b3);
+    return spec;
+  };
+  auto add = [&](const JobSpec& spec, std::function<void(Descriptor&)> change, const std::string& what) {
+    Descriptor d = build(bench, placer, spec);
+    change(d);
+    bench.add_job(0, d, what);
+  };
+  auto same = [](Descriptor&) {};
+  auto set = [](unsigned offset, unsigned width, uint64_t value) {
+    return [=](Descriptor& d) { d.set(offset, width, value); };
+  };
+
+  // check 1
+  add(good(OP_MODEXP), set(D_OPCODE, 1, 0), "opcode 0");
+  add(good(OP_MODEXP), set(D_OPCODE, 1, 5), "opcode 5");
+  add(good(OP_MODEXP), set(D_OPCODE, 1, 0xff), "opcode 0xff");
+  for (unsigned bit = 4; bit < 8; bit++) add(good(OP_MODEXP), set(D_FLAGS, 1, 1u << bit), "reserved flag " + std::to_string(bit));
+  add(good(OP_MODEXP), set(D_RSVD0, 1, 0x01), "reserved byte 3");
+  add(good(OP_MODEXP), set(D_RSVD1, 2, 0x8000), "reserved bytes 14-15");
+  add(good(OP_MODEXP), set(D_RSVD2, 2, 0x0001), "reserved bytes 22-23");
+  add(good(OP_MODEXP), [](Descriptor& d) {
+        d.set(D_OPCODE, 1, OP_CRT);
+        d.set(D_FLAGS, 1, FLAG_FOLD);
+      }, "CRT with FOLD");
+  add(good(OP_MODEXP), [](Descriptor& d) {
+        d.set(D_OPCODE, 1, 7);
+        d.set(D_WINDOW, 1, 0);
+      }, "bad opcode before bad window");
+  add(good(OP_MODEXP), same, "clean after check 1");
+
+  // check 2
+  add(good(OP_MODEXP), set(D_WINDOW, 1, 0), "window 0");
+  add(good(OP_MODEXP), set(D_WINDOW, 1, 6), "window 6");
+  add(good(OP_MODEXP), set(D_NWORDS, 2, 0), "N_WORDS 0");
+  add(good(OP_MODEXP), set(D_NWORDS, 2, 65), "N_WORDS 65");
+  add(good(OP_MODEXP), set(D_XBITS, 2, 0), "X_BITS 0");
+  add(good(OP_MODEXP), set(D_XBITS, 2, 4097), "X_BITS 4097");
+  add(good(OP_MODMUL), set(D_NWORDS, 2, 0), "MODMUL N_WORDS 0");
+  add(good(OP_MODMUL), set(D_NWORDS, 2, 65), "MODMUL N_WORDS 65");
+  if (modmul_window) add(good(OP_MODMUL), set(D_WINDOW, 1, 0), "MODMUL window 0 [reading: WINDOW checked for every opcode]");
+  add(good(OP_MODEXP), [](Descriptor& d) {
+        d.set(D_PWORDS, 2, 77);
+        d.set(D_YBITS, 2, 9999);
+        d.set(D_EBITS, 2, 1);
+      }, "unused size fields ignored");
+  add(good(OP_MODEXP), same, "clean after check 2");
+
+  // checks 4 to 7 on loaded operands
+  {
+    JobSpec spec = good(OP_MODEXP);
+    spec.n = s > 1 ? BigNum::add(BigNum::power_of_two(64 * (s - 1) - 1), BigNum(1)) : BigNum(0);
+    spec.a = BigNum(0);
+    add(spec, same, "zero top word of N");
+  }
+  {
+    JobSpec spec = good(OP_MODEXP);
+    spec.n = BigNum::add(BigNum::power_of_two(64 * s - 1), BigNum(2));
+    add(spec, same, "even N");
+    spec.x = BigNum(0);
+    add(spec, same, "even N before zero exponent");
+  }
+  {
+    JobSpec spec = good(OP_MODEXP);
+    spec.x = BigNum(0);
+    add(spec, same, "zero exponent with bits above X_BITS");
+    spec.a = spec.n;
+    add(spec, same, "zero exponent before base range");
+  }
+  {
+    JobSpec spec = good(OP_MODEXP);
+    spec.a = spec.n;
+    add(spec, same, "base equal to N");
+    spec.a = BigNum::add(spec.n, BigNum(5));
+    add(spec, same, "base above N");
+  }
+  {
+    JobSpec spec = good(OP_MODMUL);
+    spec.b = spec.n;
+    add(spec, same, "MODMUL B equal to N");
+  }
+  {
+    JobSpec spec = good(OP_MODEXP);
+    spec.s = 1;
+    spec.n = BigNum(1);
+    spec.a = BigNum(0);
+    add(spec, same, "N = 1");
+    spec.n = BigNum(2);
+    add(spec, same, "N = 2 before even");
+    spec.n = BigNum(3);
+    spec.a = BigNum(2);
+    add(spec, same, "N = 3");
+  }
+  add(good(OP_MODEXP), same, "clean at the end");
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// BUS ERRORS
+
+unsigned test_bus_errors(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 16));
+  const unsigned x_bits = unsigned(c.get("xbits", std::min(64 * s, 256u)));
+
+  auto spec_for = [&](uint8_t opcode) {
+    JobSpec spec;
+    spec.opcode = opcode;
+    spec.s = s;
+    spec.window = 3;
+    spec.n = random_modulus(s, rng, true);
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+    spec.x_bits = x_bits;
+    spec.x = BigNum::random_bits(spec.x_bits, rng);
+    spec.r2n = true;
+    return spec;
+  };
+  auto middle_error = [&](const Descriptor& d, unsigned pointer, uint64_t length, uint32_t resp) {
+    uint64_t middle = d.ptr(pointer) + length / 2;
+    bench.mem().add_error({middle, middle + 1, resp, true, false});
+  };
+
+  Descriptor d;
+  d = build(bench, placer, spec_for(OP_MODEXP));
+  middle_error(d, D_PTR_N, 8 * s, RESP_SLVERR);
+  bench.add_job(0, d, "SLVERR in the middle of N");
+  bench.add_job(0, build(bench, placer, spec_for(OP_MODEXP)), "clean after SLVERR");
+
+  d = build(bench, placer, spec_for(OP_MODEXP));
+  middle_error(d, D_PTR_X, (x_bits + 7) / 8, RESP_DECERR);
+  bench.add_job(0, d, "DECERR in the middle of X");
+  bench.add_job(0, build(bench, placer, spec_for(OP_MODMUL)), "clean after DECERR");
+
+  d = build(bench, placer, spec_for(OP_MODEXP));
+  middle_error(d, D_PTR_R2N, 8 * s, RESP_SLVERR);
+  bench.add_job(0, d, "SLVERR in the middle of R2N");
+
+  {
+    JobSpec spec = spec_for(OP_MODEXP);
+    spec.a = spec.n;
+    d = build(bench, placer, spec);
+    middle_error(d, D_PTR_N, 8 * s, RESP_DECERR);
+    bench.add_job(0, d, "bus error before base range");
+  }
+  d = build(bench, placer, spec_for(OP_MODEXP));
+  d.set(D_WINDOW, 1, 0);
+  middle_error(d, D_PTR_N, 8 * s, RESP_SLVERR);
+  bench.add_job(0, d, "bad window before bus error, no operand read");
+
+  // SLVERR on a middle beat of a result write
+  {
+    JobSpec spec = spec_for(OP_MODMUL);
+    d = build(bench, placer, spec);
+    uint64_t middle = d.ptr(D_PTR_RESULT) + 4 * s;
+    bench.mem().add_error({middle, middle + 1, RESP_SLVERR, false, true});
+    bench.add_job(0, d, "SLVERR on the result write");
+  }
+  bench.add_job(0, build(bench, placer, spec_for(OP_MODEXP)), "clean after result error");
+  {
+    // error in the first burst of a result that needs several
+    JobSpec spec = spec_for(OP_MODMUL);
+    spec.s = 64;
+    spec.n = random_modulus(64, rng, true);
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+    spec.r2n = false;
+    d = build(bench, placer, spec);
+    uint64_t first_beat = d.ptr(D_PTR_RESULT) + 20;
+    bench.mem().add_error({first_beat, first_beat + 1, RESP_DECERR, false, true});
+    bench.add_job(0, d, "DECERR in the first burst of a 512-byte result");
+  }
+
+  // descriptor read error on the next submission slot
+  unsigned desc_slot = unsigned(bench.jobs().size());
+  bench.mem().add_error({kSqBase + 128ull * desc_slot + 70, kSqBase + 128ull * desc_slot + 71, RESP_DECERR, true, false});
+  bench.add_job(0, build(bench, placer, spec_for(OP_MODEXP)), "descriptor read DECERR");
+  bench.add_job(0, build(bench, placer, spec_for(OP_MODEXP)), "clean after descriptor error");
+
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// TIMING EQUALITY
+
+unsigned test_timing(const Case& c) {
+  BenchOptions o = options(c);
+  o.bp = Backpressure();
+  Bench bench(o);
+  start(bench);
+  Placer placer(bench, true);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 4));
+  const std::vector<long> windows = c.list("w", {1, 2, 3, 4, 5});
+  const unsigned x_bits = unsigned(c.get("xbits", 64 * s));
+  const bool r2n = c.get("r2n", 1);
+
+  std::vector<std::vector<int>> groups;
+  for (long w : windows) {
+    std::vector<int> group;
+    for (int kind = 0; kind < 4; kind++) {
+      JobSpec spec;
+      spec.s = s;
+      spec.window = unsigned(w);
+      spec.r2n = r2n;
+      spec.x_bits = x_bits;
+      spec.align = 5;
+      spec.result_align = 11;
+      spec.n = random_modulus(s, rng, kind % 2);
+      spec.a = kind == 3 ? BigNum(0) : BigNum::random_below(spec.n, rng);
+      if (c.text("op", "modexp") == "modmul") {
+        spec.opcode = OP_MODMUL;
+        spec.b = kind == 1 ? BigNum::sub(spec.n, BigNum(1)) : BigNum::random_below(spec.n, rng);
+      }
+      const char* names[] = {"exp-1 padded", "all ones", "random", "random base-0"};
+      spec.x = kind == 0 ? BigNum(1) : kind == 1 ? all_ones(x_bits) : BigNum::random_bits(x_bits, rng);
+      if (spec.x.is_zero()) spec.x = BigNum(2);
+      group.push_back(bench.add_job(0, build(bench, placer, spec),
+                                    std::string("timing ") + names[kind] + " w=" + std::to_string(w)));
+    }
+    groups.push_back(group);
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  for (const auto& group : groups) {
+    const Job& first = bench.jobs()[group[0]];
+    if (!first.completed) continue;
+    std::string line = "    w=" + std::to_string(first.desc.window()) + " CYCLES:";
+    for (int id : group) {
+      const Job& job = bench.jobs()[id];
+      line += " " + std::to_string(job.record.cycles);
+      if (job.completed && job.record.cycles != first.record.cycles)
+        bench.fail(job.label + ": CYCLES " + std::to_string(job.record.cycles) + " differs from " +
+                   std::to_string(first.record.cycles) + " of " + first.label);
+    }
+    printf("%s\n", line.c_str());
+  }
+  return finish(bench, ran);
+}
+
+// COMPLETION RING FULL
+
+unsigned test_cq_full(const Case& c) {
+  BenchOptions o = options(c);
+  o.hold_cq_head = true;
+  Bench bench(o);
+  start(bench, 3, 1);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  for (int i = 0; i < 4; i++) {
+    JobSpec spec;
+    spec.opcode = OP_MODMUL;
+    spec.s = 2;
+    spec.window = 1;
+    spec.n = random_modulus(2, rng, true);
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+    bench.add_job(0, build(bench, placer, spec), "cq-full modmul #" + std::to_string(i));
+  }
+  // Ring 1 runs beside it and must not be held by ring 0's full completion ring.
+  RingSetup other;
+  other.sq_base = kSqBase + 0x10000;
+  other.cq_base = kCqBase + 0x10000;
+  bench.setup_ring(1, other);
+  for (int i = 0; i < 3; i++) {
+    JobSpec spec = long_job(rng, 2, 20);
+    bench.add_job(1, build(bench, placer, spec), "ring 1 #" + std::to_string(i));
+  }
+
+  // A two-entry completion ring holds one record, so ring 0 stops after each job.
+  auto count = [&](unsigned ring, bool fetched) {
+    unsigned n = 0;
+    for (const Job& job : bench.jobs()) n += job.ring == ring && (fetched ? job.fetched : job.completed);
+    return n;
+  };
+  unsigned done = 0;
+  uint64_t limit = bench.cycle() + allowance(bench);
+  while (done < 4 && bench.cycle() < limit && !bench.stuck()) {
+    bench.service();
+    bench.tick();
+    if (count(0, false) > done) {
+      done = count(0, false);
+      bench.run_until([] { return false; }, 3000);
+      if (count(0, true) != done) bench.fail("a descriptor was fetched while the completion ring was full");
+      bench.release_cq(0);
+    }
+  }
+  if (done < 4) bench.fail("cq-full jobs did not all complete");
+  if (count(1, false) != 3) bench.fail("ring 1 did not finish while ring 0 waited for completion room");
+  bench.release_cq(1);
+  return finish(bench, done == 4);
+}
+
+// RESET IN MID-TRAFFIC
+
+unsigned test_reset(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 8));
+  auto spec_for = [&](unsigned w) {
+    JobSpec spec;
+    spec.s = s;
+    spec.window = w;
+    spec.n = random_modulus(s, rng, true);
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.x_bits = 64 * s;
+    spec.x = BigNum::random_bits(spec.x_bits, rng);
+    spec.r2n = true;
+    return spec;
+  };
+  for (unsigned i = 0; i < 4; i++) bench.add_job(0, build(bench, placer, spec_for(1 + i)), "before reset #" + std::to_string(i));
+
+  // let the first job finish and the second start, then reset somewhere in it
+  uint64_t delay = 200 + rng() % uint64_t(c.get("spread", 4000));
+  uint64_t limit = bench.cycle() + allowance(bench);
+  while (bench.cycle() < limit && !bench.jobs()[1].fetched && !bench.stuck()) {
+    bench.service();
+    bench.tick();
+  }
+  if (!bench.jobs()[1].fetched) bench.fail("second job never fetched before the reset");
+  if (c.text("at", "delay") == "result") {
+    // reset while the second job's result is being written
+    delay = rng() % 8;
+    bench.run_until([&] { return bench.jobs()[1].result_started; }, allowance(bench));
+    if (!bench.jobs()[1].result_started) bench.fail("second job never started its result write");
+  }
+  for (uint64_t i = 0; i < delay && !bench.stuck(); i++) {
+    bench.service();
+    bench.tick();
+  }
+  printf("    reset at cycle %llu\n", (unsigned long long)bench.cycle());
+  bench.reset(3 + unsigned(rng() % 10), true);
+
+  // everything back to reset values
+  for (uint32_t offset : {RR_SQ_TAIL, RR_SQ_HEAD, RR_CQ_HEAD, RR_CQ_TAIL, RR_CTRL}) {
+    uint32_t value = bench.reg_read(ring_reg(0, offset));
+    if (value) bench.fail("ring 0 register +" + hex(offset) + " is " + hex(value) + " after reset");
+  }
+  if (bench.reg_read(R_CTRL)) bench.fail("CTRL not 0 after reset");
+  if (bench.reg_read(R_INT_STATUS)) bench.fail("INT_STATUS not 0 after reset");
+
+  // a clean job afterwards, from slot 0
+  RingSetup ring;
+  ring.sq_base = kSqBase;
+  ring.cq_base = kCqBase;
+  ring.sq_log2 = 5;
+  ring.cq_log2 = 5;
+  bench.setup_ring(0, ring);
+  bench.enable(true);
+  bench.add_job(0, build(bench, placer, spec_for(4)), "after reset");
+  JobSpec mul = spec_for(2);
+  mul.opcode = OP_MODMUL;
+  mul.b = BigNum::random_below(mul.n, rng);
+  bench.add_job(0, build(bench, placer, mul), "after reset modmul");
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// RANDOM MIX
+
+// Random MODEXP or MODMUL job with special values now and then
+JobSpec random_spec(std::mt19937_64& rng, unsigned s_min, unsigned s_max, unsigned x_max) {
+  JobSpec spec;
+  spec.opcode = rng() % 3 ? OP_MODEXP : OP_MODMUL;
+  spec.s = s_min + unsigned(rng() % (s_max - s_min + 1));
+  spec.window = 1 + unsigned(rng() % 5);
+  spec.n = random_modulus(spec.s, rng, rng() % 2);
+  spec.x_bits = 1 + unsigned(rng() % std::min(64 * spec.s, x_max));
+  switch (rng() % 8) {
+    case 0: spec.a = BigNum(0); break;
+    case 1: spec.a = BigNum::sub(spec.n, BigNum(1)); break;
+    default: spec.a = BigNum::random_below(spec.n, rng);
+  }
+  spec.b = rng() % 8 ? BigNum::random_below(spec.n, rng) : BigNum::sub(spec.n, BigNum(1));
+  switch (rng() % 6) {
+    case 0: spec.x = BigNum(1); break;
+    case 1: spec.x = all_ones(spec.x_bits); break;
+    case 2: spec.x = top_window_differs(spec.x_bits, spec.window, rng); break;
+    default: spec.x = BigNum::random_bits(spec.x_bits, rng);
+  }
+  if (spec.x.is_zero()) spec.x = BigNum(1);
+  spec.r2n = rng() % 2;
+  return spec;
+}
+
+// Random MODEXP and MODMUL jobs over several rings: sizes, windows, exponent
+// lengths, special values, R2N and alignments drawn from the seed.
+unsigned test_random(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned rings = unsigned(c.get("rings", 1));
+  const long count = c.get("jobs", 20);
+  const unsigned s_min = unsigned(c.get("smin", 1)), s_max = unsigned(c.get("smax", 8));
+  const unsigned x_max = unsigned(c.get("xmax", 512));
+  for (unsigned ring = 0; ring < rings; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.sq_log2 = 1 + unsigned(rng() % 4);
+    setup.cq_log2 = 1 + unsigned(rng() % 4);
+    setup.high = rng() % 2;
+    setup.irq_enable = rng() % 2;
+    bench.setup_ring(ring, setup);
+  }
+  bench.enable(true);
+  for (long i = 0; i < count; i++) {
+    JobSpec spec = random_spec(rng, s_min, s_max, x_max);
+    unsigned ring = unsigned(rng() % rings);
+    char label[96];
+    snprintf(label, sizeof label, "random #%ld ring %u %s s=%u w=%u xbits=%u%s", i, ring,
+             spec.opcode == OP_MODEXP ? "modexp" : "modmul", spec.s, spec.window, spec.x_bits, spec.r2n ? " r2n" : "");
+    bench.add_job(ring, build(bench, placer, spec), label);
+  }
+  // Optionally quiesce in the middle: clear ENABLE, wait for IDLE, check, resume.
+  const long pause_after = c.get("pause", 0);
+  if (pause_after) {
+    bench.run_until([&] {
+      unsigned done = 0;
+      for (const Job& job : bench.jobs()) done += job.completed;
+      return long(done) >= pause_after;
+    }, allowance(bench));
+    bench.enable(false);
+    bool idle = bench.run_until([&] { return (bench.reg_read(R_STATUS) & 1) != 0; }, allowance(bench));
+    if (!idle) bench.fail("STATUS.IDLE never set after CTRL.ENABLE was cleared");
+    for (const Job& job : bench.jobs()) {
+      if (job.fetched && !job.completed) bench.fail(job.label + ": in flight while STATUS.IDLE is set");
+    }
+    if (!bench.mem().idle()) bench.fail("AXI transactions outstanding while STATUS.IDLE is set");
+    bench.run_until([] { return false; }, 2000);
+    bench.enable(true);
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// Block resets at random points of random traffic on several rings
+unsigned test_reset_random(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const long rounds = c.get("rounds", 4);
+  for (long round = 0; round <= rounds && !bench.stuck(); round++) {
+    unsigned rings = 1 + unsigned(rng() % 4);
+    for (unsigned ring = 0; ring < rings; ring++) {
+      RingSetup setup;
+      setup.sq_base = kSqBase + 0x10000ull * ring;
+      setup.cq_base = kCqBase + 0x10000ull * ring;
+      setup.sq_log2 = 1 + unsigned(rng() % 4);
+      setup.cq_log2 = 1 + unsigned(rng() % 4);
+      setup.high = rng() % 2;
+      bench.setup_ring(ring, setup);
+    }
+    bench.enable(true);
+    for (int i = 0; i < 8; i++) {
+      unsigned ring = unsigned(rng() % rings);
+      bench.add_job(ring, build(bench, placer, random_spec(rng, 1, 10, 200)),
+                    "round " + std::to_string(round) + " job " + std::to_string(i) + " ring " + std::to_string(ring));
+    }
+    if (round == rounds) break;  // the last round runs to the end
+    uint64_t delay = 2100 + rng() % 30000;
+    bench.run_until([] { return false; }, delay);
+    printf("    round %ld: reset at cycle %llu\n", round, (unsigned long long)bench.cycle());
+    bench.reset(1 + unsigned(rng() % 12), true);
+    for (unsigned ring = 0; ring < 8; ring++) {
+      for (uint32_t offset : {RR_SQ_TAIL, RR_SQ_HEAD, RR_CQ_HEAD, RR_CQ_TAIL, RR_CTRL, RR_STATUS}) {
+        uint32_t value = bench.reg_read(ring_reg(ring, offset));
+        if (value) bench.fail("ring " + std::to_string(ring) + " register +" + hex(offset) + " is " + hex(value) + " after reset");
+      }
+    }
+    if (bench.reg_read(R_INT_STATUS)) bench.fail("INT_STATUS not 0 after reset");
+    if (bench.reg_read(R_STATUS) & 2) bench.fail("INIT_DONE set right after reset");
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// ARRAY UTILIZATION
+
+// Four rings kept full of equal MODEXP jobs. Prints the busy share of the
+// array between the first descriptor read and the last completion.
+unsigned test_utilization(const Case& c) {
+  BenchOptions o = options(c);
+  o.bp = Backpressure();
+  Bench bench(o);
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 32));
+  const unsigned x_bits = unsigned(c.get("xbits", 64 * s));
+  const long per_ring = c.get("jobs", 2);
+  const unsigned num_pe = unsigned(c.get("num_pe", 8));
+  for (unsigned ring = 0; ring < 4; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    bench.setup_ring(ring, setup);
+  }
+  for (long i = 0; i < per_ring; i++) {
+    for (unsigned ring = 0; ring < 4; ring++) {
+      JobSpec spec = long_job(rng, s, x_bits);
+      spec.window = 5;
+      bench.add_job(ring, build(bench, placer, spec), "ring " + std::to_string(ring) + " job " + std::to_string(i));
+    }
+  }
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  uint32_t busy_start = bench.reg_read(R_BUSY_LO);
+  uint64_t cycle_start = bench.cycle();
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+  uint32_t busy_end = bench.reg_read(R_BUSY_LO);
+  uint64_t first = ~0ull, last = 0;
+  for (const Job& job : bench.jobs()) {
+    first = std::min(first, job.fetch_cycle);
+    last = std::max(last, job.cpl_aw_cycle);
+  }
+  double share = double(uint32_t(busy_end - busy_start)) / double(num_pe) / double(last - first);
+  printf("    array busy %.1f%% of %llu cycles (%ld x %u-bit MODEXP, w=5, X_BITS=%u, on 4 rings; %llu cycles before the first fetch)\n",
+         100.0 * share, (unsigned long long)(last - first), 4 * per_ring, 64 * s, x_bits,
+         (unsigned long long)(first - cycle_start));
+  if (share > 1.0) bench.fail("busy count above the processing-element cycles");
+  return finish(bench, ran);
+}
+
+// SEVERAL RINGS
+
+// Jobs on several rings of both classes, completions checked per ring
+unsigned test_rings(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned rings = unsigned(c.get("rings", 4));
+  const long per_ring = c.get("jobs", 3);
+  for (unsigned ring = 0; ring < rings; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.sq_log2 = 2 + ring % 3;
+    setup.cq_log2 = 2 + (ring + 1) % 3;
+    setup.high = ring % 2;
+    setup.irq_enable = ring != 1;
+    bench.setup_ring(ring, setup);
+  }
+  for (long i = 0; i < per_ring; i++) {
+    for (unsigned ring = 0; ring < rings; ring++) {
+      JobSpec spec;
+      spec.opcode = (i + ring) % 2 ? OP_MODMUL : OP_MODEXP;
+      spec.s = 1 + unsigned(rng() % 6);
+      spec.window = 1 + unsigned(rng() % 5);
+      spec.n = random_modulus(spec.s, rng, false);
+      spec.a = BigNum::random_below(spec.n, rng);
+      spec.b = BigNum::random_below(spec.n, rng);
+      spec.x_bits = 1 + unsigned(rng() % (64 * spec.s));
+      spec.x = BigNum::random_bits(spec.x_bits, rng);
+      if (spec.x.is_zero()) spec.x = BigNum(1);
+      spec.r2n = rng() % 2;
+      bench.add_job(ring, build(bench, placer, spec),
+                    "ring " + std::to_string(ring) + " job " + std::to_string(i));
+    }
+  }
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// PRIORITY CLASSES
+
+// All rings are filled before the engine is enabled, so every pick sees a
+// high-class ring with work until the high class is empty.
+unsigned test_priority(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const long per_ring = c.get("jobs", 2);
+  for (unsigned ring = 0; ring < 8; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.high = ring >= 4;
+    bench.setup_ring(ring, setup);
+  }
+  for (long i = 0; i < per_ring; i++) {
+    for (unsigned ring = 0; ring < 8; ring++) {
+      JobSpec spec;
+      spec.opcode = OP_MODMUL;
+      spec.s = 2;
+      spec.window = 1;
+      spec.n = random_modulus(2, rng, true);
+      spec.a = BigNum::random_below(spec.n, rng);
+      spec.b = BigNum::random_below(spec.n, rng);
+      bench.add_job(ring, build(bench, placer, spec), "ring " + std::to_string(ring) + " job " + std::to_string(i));
+    }
+  }
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  bench.ticks(200);  // last doorbells settle
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+
+  uint64_t last_high = 0, first_low = ~0ull;
+  for (const Job& job : bench.jobs()) {
+    if (!job.fetched) continue;
+    if (job.ring >= 4) last_high = std::max(last_high, job.fetch_cycle);
+    else first_low = std::min(first_low, job.fetch_cycle);
+  }
+  if (first_low < last_high)
+    bench.fail("a low-class descriptor was fetched at cycle " + std::to_string(first_low) +
+               " before the last high-class one at " + std::to_string(last_high));
+  return finish(bench, ran);
+}
+
+// ABORT AND RING RESET
+
+JobSpec long_job(std::mt19937_64& rng, unsigned s, unsigned x_bits) {
+  JobSpec spec;
+  spec.s = s;
+  spec.window = 4;
+  spec.n = random_modulus(s, rng, true);
+  spec.a = BigNum::random_below(spec.n, rng);
+  spec.x_bits = x_bits;
+  spec.x = BigNum::random_bits(x_bits, rng);
+  if (spec.x.is_zero()) spec.x = BigNum(1);
+  spec.r2n = true;
+  return spec;
+}
+
+unsigned test_abort(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const bool ring_reset = c.text("cmd", "abort") == "reset";
+  const uint64_t delay = uint64_t(c.get("delay", 3000));
+  int victim = bench.add_job(0, build(bench, placer, long_job(rng, 16, 1024)), "long job");
+  int queued = bench.add_job(0, build(bench, placer, long_job(rng, 2, 64)), "queued behind");
+
+  bench.run_until([&] { return bench.jobs()[victim].fetched; }, 50000);
+  bench.run_until([] { return false; }, delay);
+  if (bench.jobs()[victim].completed) bench.fail("long job ended before the command; raise its size");
+  if (ring_reset) {
+    bench.reset_ring(0);
+    bench.wait_reset_done(0, 200000);
+    if (bench.jobs()[queued].fetched) bench.fail("queued job fetched after CMD.RESET");
+  } else {
+    bench.abort_ring(0);
+    bench.run_until([&] { return bench.jobs()[victim].completed; }, 200000);
+    bench.ticks(3000);
+    if (bench.jobs()[queued].fetched) bench.fail("queued job fetched from a ring that CMD.ABORT disabled");
+    uint32_t ctrl = bench.reg_read(ring_reg(0, RR_CTRL));
+    if (ctrl & 1) bench.fail("ring CTRL.ENABLE still set after CMD.ABORT");
+  }
+
+  // the ring works again once software enables it
+  bench.set_ring_enable(0, true);
+  bench.add_job(0, build(bench, placer, long_job(rng, 3, 100)), "after the command");
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// Commands at random points of random jobs: in the loads, the products, the
+// result write and after the completion.
+unsigned test_abort_random(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const long rounds = c.get("rounds", 10);
+  const std::string command = c.text("cmd", "mix");
+  for (long round = 0; round < rounds && !bench.stuck(); round++) {
+    JobSpec spec = long_job(rng, 1 + unsigned(rng() % 12), 8 + unsigned(rng() % 300));
+    spec.window = 1 + unsigned(rng() % 5);
+    if (rng() % 3 == 0) {
+      spec.opcode = OP_MODMUL;
+      spec.b = BigNum::random_below(spec.n, rng);
+    }
+    if (rng() % 5 == 0) spec.a = spec.n;  // fails its checks
+    spec.r2n = rng() % 2;
+    int id = bench.add_job(0, build(bench, placer, spec), "round " + std::to_string(round));
+    bench.run_until([&] { return bench.jobs()[id].fetched; }, 50000);
+
+    // a delay spread over the job's life, past its end now and then
+    const Descriptor& d = bench.jobs()[id].desc;
+    uint64_t length = d.n_words() + 1;
+    uint64_t span = schedule_products(d) * length * std::max<uint64_t>(4, length / 8) * 3 / 2 + 1500;
+    uint64_t delay = rng() % (span + 1);
+    bench.run_until([] { return false; }, delay);
+    bool reset = command == "reset" || (command == "mix" && rng() % 2);
+    if (reset) {
+      bench.reset_ring(0);
+      bench.wait_reset_done(0, job_allowance(bench.jobs()[id].desc));
+    } else {
+      bench.abort_ring(0);
+      bench.run_until([&] { return bench.jobs()[id].completed; }, job_allowance(bench.jobs()[id].desc));
+      if (!bench.jobs()[id].completed) bench.fail(bench.jobs()[id].label + ": no completion after CMD.ABORT");
+      uint32_t ctrl = bench.reg_read(ring_reg(0, RR_CTRL));
+      if (ctrl & 1) bench.fail("ring CTRL.ENABLE still set after CMD.ABORT");
+    }
+    const Job& job = bench.jobs()[id];
+    printf("    round %ld %s after %llu cycles at cycle %llu: %s, completion AW at %llu\n", round, reset ? "reset" : "abort",
+           (unsigned long long)delay, (unsigned long long)job.command_cycle,
+           job.completed ? status_name(job.record.status) : "no completion", (unsigned long long)job.cpl_aw_cycle);
+    bench.set_ring_enable(0, true);
+  }
+  bench.add_job(0, build(bench, placer, long_job(rng, 3, 100)), "after the commands");
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// Completion write error halts the ring until CMD.RESET.
+unsigned test_cq_error(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  bench.mem().add_error({kCqBase + 16 * 2, kCqBase + 16 * 3, RESP_SLVERR, false, true});
+  for (int i = 0; i < 5; i++) bench.add_job(0, build(bench, placer, long_job(rng, 2, 40)), "cq-error #" + std::to_string(i));
+  bench.run_until([&] { return bench.jobs()[2].completed; }, allowance(bench));
+  bench.ticks(3000);
+  if (bench.jobs()[3].fetched) bench.fail("descriptor fetched from a halted ring");
+  bench.check_quiescent();
+  bench.clear_interrupts();
+  bench.mem().clear_errors();
+  bench.reset_ring(0);
+  bench.wait_reset_done(0, 50000);
+  bench.set_ring_enable(0, true);
+  for (int i = 0; i < 2; i++) bench.add_job(0, build(bench, placer, long_job(rng, 2, 40)), "after ring reset #" + std::to_string(i));
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+}  // namespace
+
+void register_top_tests() {
+  test_registry()["random"] = test_random;
+  test_registry()["utilization"] = test_utilization;
+  test_registry()["reset_random"] = test_reset_random;
+  test_registry()["priority"] = test_priority;
+  test_registry()["abort"] = test_abort;
+  test_registry()["abort_random"] = test_abort_random;
+  test_registry()["cq_error"] = test_cq_error;
+  test_registry()["rings"] = test_rings;
+  test_registry()["registers"] = test_registers;
+  test_registry()["modexp"] = test_modexp;
+  test_registry()["modmul"] = test_modmul;
+  test_registry()["align"] = test_align;
+  test_registry()["args"] = test_args;
+  test_registry()["bus_errors"] = test_bus_errors;
+  test_registry()["timing"] = test_timing;
+  test_registry()["cq_full"] = test_cq_full;
+  test_registry()["reset"] = test_reset;
+}
