@@ -25,6 +25,7 @@ constexpr int kWordWidth = 64;
 constexpr int kStoreLatency = 3;
 constexpr int kSkewBudget = 4;  // row-to-row skew D of the specification
 constexpr uint64_t kFreeTimeout = 2048;
+constexpr uint64_t kZeroCycles = 256;   // architecture: buffers zeroed in 256 cycles before slot_free
 constexpr int kMaxMessages = 12;
 constexpr int kResponseRows = 8;
 constexpr int kDetRange = 2;
@@ -418,6 +419,10 @@ class Bench {
       bool free = (slot_free >> s) & 1u;
       if (slot.finishing) {
         if (free) {
+          // the slot zeroes its buffers for 256 cycles before it is free again
+          if (cycle_ - slot.finish_cycle < kZeroCycles)
+            fail("slot %d slot_free %llu cycles after its chain ended, before its buffers were zeroed",
+                 s, static_cast<unsigned long long>(cycle_ - slot.finish_cycle));
           slot.finishing->free_cycle = cycle_;
           if (slot.finishing->flushed) slot.flush_latency.push_back(cycle_ - slot.finish_cycle);
           slot.finishing.reset();

@@ -14,8 +14,11 @@ TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.
 TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 
 # Bound checkers, in the order Verilator reads them
-TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv ozp_pka_binds.sv
-TB_SVA        := $(wildcard $(addprefix dv/sva/,$(TB_SVA_NAMES)))
+TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv \
+                 ozp_opstore_chk.sv ozp_opstore_bank_chk.sv ozp_aux_alu_sva.sv ozp_fault_mgr_sva.sv \
+                 ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv \
+                 ozp_pka_binds.sv ozp_opstore_binds.sv
+TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.
 TB_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
@@ -41,6 +44,5 @@ test-top-model: $(TB_SELFTEST)
 	$(TB_SELFTEST) $(TB_CASES)
 
 test-top:
-	@$(if $(TB_SVA),,echo "test-top: no bound checkers in dv/sva, running without them")
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
 	$(TB_SIM) +verilator+rand+reset+2 $(TB_CASES)
