@@ -9,7 +9,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint elab test help
+.PHONY: all lint elab test help synth synth-unit mutants
 
 all: lint elab test
 
@@ -17,6 +17,9 @@ help:
 	@echo "make lint    Verilator -Wall and slang on both builds (NUM_PE 8 and 2)"
 	@echo "make elab    Yosys reads the design, no latch, loop, undriven or multiply driven net"
 	@echo "make test    unit and top-level tests"
+	@echo "make synth   Yosys to ASAP7 cells, OpenSTA at the slow corner (NUM_PE 8)"
+	@echo "make synth-unit UNIT=ozp_mont_pe   the same for one unit top"
+	@echo "make mutants run the mutant table against its tests"
 
 # LINT
 lint:
@@ -29,6 +32,18 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# SYNTHESIS
+synth:
+	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(TOP)
+
+synth-unit:
+	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(UNIT)
+
+# MUTANTS
+MUTANT_JOBS ?= 2
+mutants:
+	python3 scripts/mutant_run.py --jobs $(MUTANT_JOBS)
 
 # TESTS
 -include dv/array/array.mk

@@ -1,0 +1,73 @@
+yosys -import
+
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+set cell_libs $::env(SYNTH_CELL_LIBS)
+set macro_lib $::env(SYNTH_MACRO_LIB)
+set period $::env(SYNTH_PERIOD)
+set adder_map $::env(SYNTH_ADDER_MAP)
+
+set lib_args {}
+foreach lib $cell_libs {
+  lappend lib_args -liberty $lib
+}
+
+# Small-drive and scan cells stay out, as in the layout flow.
+set dont_use_args {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use_args -dont_use $pattern
+}
+
+# LIBRARIES
+read_liberty -lib -overwrite {*}$cell_libs
+read_liberty -lib -overwrite $macro_lib
+
+# DESIGN
+# The macro comes from its Liberty view, so its simulation model in the file
+# list is blackboxed rather than elaborated.
+read_slang -f rtl/ozp_pka.f --top $top --keep-hierarchy \
+  --blackboxed-module fakeram7_2048x39
+hierarchy -check -top $top
+
+# COARSE
+synth -top $top -run :fine
+
+# MEMORIES LEFT AS FLOPS
+set memory_file [open $out/memories.txt w]
+foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
+  if {$path eq ""} {
+    continue
+  }
+  set module [string range $path 0 [expr {[string first / $path] - 1}]]
+  set memory [string range $path [expr {[string first / $path] + 1}] end]
+  set width [rtlil::get_param -uint $module $memory WIDTH]
+  set size [rtlil::get_param -uint $module $memory SIZE]
+  puts $memory_file "$module $memory $size $width [expr {$size * $width}]"
+}
+close $memory_file
+
+# FINE
+# Carries are mapped to Kogge-Stone prefix trees as in the layout flow, because
+# ABC leaves the default ripple chains in place.
+synth -top $top -run fine:check -noabc -extra-map $adder_map
+yosys rename -wire t:\$_*DFF*
+opt -purge
+
+# CELL MAPPING
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+
+dfflibmap {*}$lib_args {*}$dont_use_args
+opt
+setundef -zero
+abc -D $period {*}$lib_args {*}$dont_use_args -constr $out/abc.constr
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+# REPORTS
+tee -o $out/check.txt check -assert -mapped
+tee -o $out/stat.txt stat -top $top {*}$lib_args -liberty $macro_lib
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
