@@ -16,6 +16,9 @@ import sys
 # Build target that goes with each test target.
 BUILD_TARGET = {"test-array": "array-build", "test-top": "tb-build"}
 
+# A killed mutant needs one failing case, so the top-level run stops there.
+STOP_ARGS = {"test-top": ["TB_RUN_ARGS=--stop-on-failure"]}
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -55,7 +58,8 @@ def main():
         if build.returncode != 0:
             return "broken", "does not build"
         try:
-            run = subprocess.run(["make", "-C", work, row["test"]], capture_output=True,
+            run = subprocess.run(["make", "-C", work, row["test"]] + STOP_ARGS.get(row["test"], []),
+                                 capture_output=True,
                                  text=True, timeout=args.timeout)
         except subprocess.TimeoutExpired:
             return "survived", "wall-clock time-out, not a kill"

@@ -80,7 +80,7 @@ std::map<std::string, TestFn>& test_registry() {
   return registry;
 }
 
-int run_cases(const std::vector<Case>& cases, const std::string& only) {
+int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop_on_failure) {
   unsigned passed = 0, failed = 0;
   for (const Case& c : cases) {
     if (!only.empty() && c.name != only) continue;
@@ -104,6 +104,7 @@ int run_cases(const std::vector<Case>& cases, const std::string& only) {
     printf("%s %s (%u errors, %.1f s)\n", errors ? "FAIL" : "PASS", c.name.c_str(), errors, seconds);
     fflush(stdout);
     (errors ? failed : passed)++;
+    if (errors && stop_on_failure) break;
   }
   printf("top: %u passed, %u failed\n", passed, failed);
   return (failed || !passed) ? 1 : 0;

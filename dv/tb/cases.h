@@ -27,4 +27,4 @@ std::map<std::string, TestFn>& test_registry();
 void register_model_tests();
 void register_top_tests();
 
-int run_cases(const std::vector<Case>& cases, const std::string& only);
+int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop_on_failure);

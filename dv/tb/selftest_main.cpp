@@ -25,5 +25,5 @@ int main(int argc, char** argv) {
     }
   }
   register_model_tests();
-  return run_cases(cases, only);
+  return run_cases(cases, only, false);
 }

@@ -9,6 +9,7 @@ TB_CASES      += dv/tests/cases/full.list
 endif
 TB_CXX        ?= g++
 TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
+TB_RUN_ARGS   ?=
 TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp)
 TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
@@ -45,4 +46,4 @@ test-top-model: $(TB_SELFTEST)
 
 test-top:
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
-	$(TB_SIM) +verilator+rand+reset+2 $(TB_CASES)
+	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) $(TB_CASES)

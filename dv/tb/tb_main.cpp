@@ -8,10 +8,13 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<Case> cases;
   std::string only;
+  bool stop_on_failure = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "--only" && i + 1 < argc) {
       only = argv[++i];
+    } else if (arg == "--stop-on-failure") {
+      stop_on_failure = true;
     } else if (arg.rfind("+", 0) == 0) {
       continue;
     } else {
@@ -27,5 +30,5 @@ int main(int argc, char** argv) {
   }
   register_model_tests();
   register_top_tests();
-  return run_cases(cases, only);
+  return run_cases(cases, only, stop_on_failure);
 }
