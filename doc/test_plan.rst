@@ -1,0 +1,92 @@
+=========
+Test plan
+=========
+
+Verification works from the interface and architecture notes. The top-level
+testbench (``dv/tb``) drives the block through its ports with a C++ AXI memory,
+a register driver and a transaction-level model, and checks every result
+against the model's own big-number code and OpenSSL. The Montgomery array has a
+unit testbench of its own (``dv/array``). Bound checkers in ``dv/sva`` carry the
+protocol rules and unit invariants into every simulation.
+
+Top level
+=========
+
+The CI set is ``dv/tests/cases/ci.list`` (``make test-top``) and the regression
+adds ``dv/tests/cases/full.list`` (``make test-top TOP_SET=full``). Seeds have
+names, and a case line gives its test, seed and arguments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - What is checked
+     - Cases
+   * - MODEXP
+     - every modulus length from 1 to 64 words, every w, base 0 and N − 1, exponents 1 and all ones, top window unlike the last table entry, R² supplied and absent
+     - ``modexp_*``, ``sweep_modexp_s1`` to ``s64``, ``special_*``
+   * - MODMUL
+     - lengths 1 to 64 words, R² supplied and absent
+     - ``modmul_*``
+   * - Alignment
+     - operands and results at every byte offset modulo 16
+     - ``align_*``
+   * - Argument checks
+     - each status of checks 1 to 8 that applies to MODEXP and MODMUL, in order
+     - ``args*``
+   * - Bus errors
+     - SLVERR and DECERR in the middle of a key load, on a descriptor read, on a completion write
+     - ``bus_errors*``, ``cq_error``
+   * - Timing equality
+     - equal sizes and w with exponents 1, all ones and random give equal CYCLES
+     - ``timing_*``
+   * - Rings
+     - several rings at once, priority classes, full completion ring, abort and ring reset at random points
+     - ``rings_*``, ``priority``, ``cq_full``, ``abort*``, ``ring_reset``
+   * - Reset
+     - block reset in mid-traffic with the memory reset too, an access in the first cycle after reset, outputs low from the first reset cycle
+     - ``reset_*``, ``registers``
+   * - Random traffic
+     - random job mixes with backpressure on every channel
+     - ``random_*``
+   * - Utilization
+     - array busy count against the testbench's own count with four rings of 2,048-bit jobs
+     - ``utilization_2048``
+
+Every memory write must be a result that matches the model at its descriptor's
+result address, or a completion record in its slot. Anything else fails the
+test.
+
+Array unit
+==========
+
+``make test-array`` runs the array at ``NUM_PE`` 8 and 2 against OpenSSL: every
+A and B source, fences, plain products, destination writes, both slots at once,
+flush in mid-chain and during the modulus load, reset in mid-traffic, and the
+range detection. It prints the row-to-row skew, the cycles per product against
+L·max(4, L/8), and the busy fraction of two interleaved 17-word chains and of
+one 33-word chain.
+
+Planned cases
+=============
+
+These cases belong to features that are not built yet, or need fault injection
+by force and release from a bound module, which is not written yet.
+
+* A product that ends one row early (row counter flip) raises a LENGTH
+  detection and the job is retried.
+* A row whose valid bit is cleared in a processing element or the wrap FIFO
+  leaves the job retried or completed with FAULT_WATCHDOG after the slot is
+  flushed, while other rings run.
+* FOLD MODEXP with N = 2^4096 − 17 and A = N − 5 completes OK (plain products of
+  2L words).
+* Three high-class rings full of RSA-2048 CRT jobs and one low-class ring all
+  complete, with no watchdog expiry.
+* After a block reset in the middle of a CRT job, the store of every context
+  reads zero before the first descriptor fetch.
+* A 4,096-bit and a 256-bit job share the array and both complete OK.
+* Two FOLD jobs and an R²-absent job on three rings all complete OK.
+* Each detection at each phase, one flip tripping two checks (completes OK with
+  RETRIED), a persistent fault (completes with the error and a scrubbed
+  context), and a double-bit error in one context while three others run.
+* A write stall and a write SLVERR in the middle of a result.
