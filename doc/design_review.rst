@@ -31,7 +31,7 @@ First review
    * - After the table build the first squaring took B from the last table entry instead of T[x_top], so A^5 came out as A^13 with status OK.
      - medium
      - A product whose B is not the previous result takes it from the B stage, and the first exponent product is fenced.
-     - top-level MODEXP tests whose top window differs from the last table entry, every w
+     - top-level MODEXP cases ``modexp_*`` and ``sweep_modexp_*``, whose top window differs from the last table entry at every w
    * - A MULTIEXP with w = 3 was rejected with BAD_SIZE.
      - medium
      - MULTIEXP accepts w = 1 to 5 and runs w above 2 on the w = 2 joint table.
@@ -43,7 +43,7 @@ First review
    * - An expiry or SLVERR during a load restarted or scrubbed the context while bursts were in flight, so late beats landed after the scrub.
      - high
      - A context waits for every AXI response of its own before a restart, end or scrub, and late data is dropped.
-     - top-level SLVERR and DECERR in the middle of a key load
+     - top-level cases ``bus_errors`` and ``bus_errors_s64`` (SLVERR and DECERR in the middle of a key load, memory and status checked)
    * - A watchdog expiry after 7 of 16 result beats either let the result out or gave two completions.
      - high
      - Once the result is released and its first burst issued, detections are not acted on. A write error is BUS_ERROR.
@@ -59,7 +59,7 @@ First review
    * - A block reset in the middle of a write burst, with the memory side not reset, let the next write fill the old burst.
      - medium
      - ``rst_n`` resets both AXI interfaces, and the global enable and idle bit let software quiesce first.
-     - top-level reset in mid-traffic with the memory model reset too
+     - top-level cases ``reset_mid``, ``reset_early``, ``reset_in_result`` and ``reset_random``, with the memory model reset too and a register access in the first cycle after reset
    * - One upset tripped a residue and a range check and was counted as two failures, so the job failed without its retry.
      - medium
      - Failures are counted per attempt, not per detection.
@@ -83,7 +83,7 @@ Second reading
    * - A flip clears a row's valid bit, the row never leaves, and the watchdog recovery waits for that row forever, so the job never completes and its slot is never freed.
      - high
      - ``flush`` clears a slot's rows from the elements and the wrap FIFO by slot tag within a fixed bound. Recovery waits only for AXI responses and the flush.
-     - array unit test of flush in mid-chain; fault injection on a row valid bit not yet written
+     - array unit test cases of flush in mid-chain and during the modulus load. Fault injection on a row valid bit is not yet written.
    * - Folded values below 2N can need s + 1 words, so a plain product of them needs 2s + 2 words, more than a 128-word buffer.
      - medium
      - A plain product is 2L words. The result buffer and the ALU working buffer hold 130 words.
