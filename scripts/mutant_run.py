@@ -50,7 +50,11 @@ def main():
         lines = open(path).read().split("\n")
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            return "gone", "line gone"
+            # The line may have moved with edits above it
+            matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                return "gone", "line gone"
+            index = matches[0]
         lines[index] = lines[index].replace(row["old"], row["new"])
         open(path, "w").write("\n".join(lines))
         build = subprocess.run(["make", "-C", work, BUILD_TARGET[row["test"]]],
