@@ -1,5 +1,6 @@
 #include "axi_mem.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace {
@@ -140,7 +141,13 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     last_ar_wait = ar_wait_;
     check_address("AR", pins.araddr, pins.arlen, pins.arsize, pins.arburst, pins.arid,
                   pins.arlock, pins.arcache, pins.arprot, pins.arqos, cycle);
-    reads_.push_back({pins.araddr & ~uint64_t(kBeatBytes - 1), pins.arlen + 1, cycle + latency, 0});
+    uint64_t first = pins.araddr & ~uint64_t(kBeatBytes - 1), end = first + uint64_t(pins.arlen + 1) * kBeatBytes;
+    uint64_t extra = 0;
+    for (const auto& delay : delays_) {
+      if (first < delay.high && end > delay.low) extra = std::max(extra, delay.cycles);
+    }
+    delayed_reads_ += extra != 0;
+    reads_.push_back({first, pins.arlen + 1, cycle + latency + extra, 0, extra != 0});
     if (reads_.size() > max_reads_) max_reads_ = reads_.size();
     listener_->on_ar(pins.araddr, pins.arlen + 1, cycle);
   }
@@ -195,6 +202,7 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
   // READ DATA
   if (r_valid_ && pins.rready) {
     ReadBurst& burst = reads_.front();
+    if (burst.delayed) last_delayed_beat_ = cycle;
     burst.next_beat++;
     if (burst.next_beat == burst.beats) reads_.pop_front();
     r_valid_ = false;

@@ -56,6 +56,12 @@ struct ErrorRange {
   bool on_read, on_write;
 };
 
+// Extra latency of every read burst that touches bytes [low, high)
+struct ReadDelay {
+  uint64_t low, high;
+  uint64_t cycles;
+};
+
 class MemListener {
  public:
   virtual ~MemListener() = default;
@@ -82,6 +88,10 @@ class AxiMem {
   void set_backpressure(const Backpressure& bp) { bp_ = bp; }
   void add_error(const ErrorRange& range) { errors_.push_back(range); }
   void clear_errors() { errors_.clear(); }
+  void add_read_delay(const ReadDelay& delay) { delays_.push_back(delay); }
+  void clear_read_delays() { delays_.clear(); }
+  unsigned delayed_reads() const { return delayed_reads_; }
+  uint64_t last_delayed_beat() const { return last_delayed_beat_; }  // cycle of its R handshake
   uint32_t beat_resp(uint64_t beat_addr, bool is_read) const;
   bool range_has_error(uint64_t addr, uint64_t length, bool is_read) const;
   unsigned latency = 100;
@@ -100,6 +110,7 @@ class AxiMem {
     unsigned beats;
     uint64_t first_cycle;
     unsigned next_beat;
+    bool delayed;
   };
   struct WriteBurst {
     uint64_t addr;
@@ -128,6 +139,9 @@ class AxiMem {
   MemListener* listener_;
   Backpressure bp_;
   std::vector<ErrorRange> errors_;
+  std::vector<ReadDelay> delays_;
+  unsigned delayed_reads_ = 0;
+  uint64_t last_delayed_beat_ = 0;
   mutable std::unordered_map<uint64_t, std::array<uint8_t, 4096>> pages_;
 
   std::deque<ReadBurst> reads_;

@@ -199,6 +199,8 @@ void Bench::reset(unsigned cycles, bool access_after) {
   write_bursts_.clear();
   global_enable_ = false;
   fault_ie_ = false;
+  fault_counts_.fill(0);
+  fault_pending_ = false;
   irq_due_ = 0;
   pending_effect_ready_ = false;
   rst_n_ = true;
@@ -229,6 +231,7 @@ void Bench::apply_write(uint32_t addr, uint32_t data) {
   if (addr == R_INT_ENABLE) fault_ie_ = (data >> 16) & 1;
   if (addr == R_INT_STATUS) {
     irq_due_ = 0;
+    if ((data >> 16) & 1) fault_pending_ = false;
     for (unsigned ring = 0; ring < 8; ring++) {
       Ring& r = rings_[ring];
       if ((data >> ring) & 1) {
@@ -536,6 +539,10 @@ void Bench::on_ar(uint64_t addr, unsigned beats, uint64_t cycle) {
       } catch (const std::exception& e) {
         on_error(cycle, job.label + ": model failure: " + e.what());
       }
+      if (job.forced_status >= 0 && job.expect.status == ST_OK) {
+        job.expect.status = uint8_t(job.forced_status);
+        job.expect.result_may_write = false;
+      }
     }
     job.result_seen.assign(job.expect.result.size(), 0);
     if (options_.trace_jobs)
@@ -708,7 +715,8 @@ void Bench::complete(unsigned ring, uint32_t resp, uint64_t cycle) {
     on_error(cycle, where + "INDEX " + std::to_string(rec.index) + ", expected " + std::to_string(job.slot));
   if (rec.status != job.expect.status && rec.status != job.alternative_status)
     on_error(cycle, where + "STATUS " + status_name(rec.status) + ", expected " + status_name(job.expect.status));
-  if (rec.flags != 0) on_error(cycle, where + "FLAGS " + hex(rec.flags) + ", expected 0");
+  if (rec.flags != job.expected_flags)
+    on_error(cycle, where + "FLAGS " + hex(rec.flags) + ", expected " + hex(job.expected_flags));
   if (rec.reserved != 0) on_error(cycle, where + "reserved word " + hex(rec.reserved));
   // CYCLES is within 32 of the port span while neither handshake is held off over 16 cycles.
   int64_t span = int64_t(job.cpl_aw_cycle - job.fetch_cycle);
@@ -738,11 +746,13 @@ void Bench::check_quiescent() {
   if ((status & 3) != 3) fail("STATUS " + hex(status) + " when quiescent, expected IDLE and INIT_DONE");
   for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
     uint32_t count = reg_read(addr);
-    if (count) fail("fault counter at " + hex(addr) + " is " + std::to_string(count) + " with no fault injected");
+    if (count != expected_count(addr))
+      fail("fault counter at " + hex(addr) + " is " + std::to_string(count) + ", expected " +
+           std::to_string(expected_count(addr)));
   }
   uint32_t int_status = reg_read(R_INT_STATUS);
-  uint32_t expected_int = 0;
-  bool expected_irq = false;
+  uint32_t expected_int = fault_pending_ ? 1u << 16 : 0;
+  bool expected_irq = fault_pending_ && fault_ie_;
   for (unsigned ring = 0; ring < 8; ring++) {
     Ring& r = rings_[ring];
     if (!r.configured) continue;
@@ -775,9 +785,20 @@ void Bench::check_quiescent() {
 
 void Bench::clear_interrupts() {
   irq_due_ = 0;
+  fault_pending_ = false;
   reg_write(R_INT_STATUS, 0x1ffff);
   ticks(4);
   uint32_t int_status = reg_read(R_INT_STATUS);
   if (int_status) fail("INT_STATUS " + hex(int_status) + " after clearing every bit");
   if (top_->irq) fail("irq high after INT_STATUS cleared");
+}
+
+bool Bench::host_busy() const { return lite_.write_busy() || lite_.read_busy(); }
+
+bool Bench::irq() const { return top_->irq; }
+
+void Bench::expect_fault(uint32_t counter_addr) {
+  uint32_t& count = fault_counts_[(counter_addr - R_CNT_FIRST) / 4];
+  if (count != 0xffffffffu) count++;
+  fault_pending_ = true;
 }

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -29,6 +30,8 @@ enum : uint32_t {
   R_BUSY_LO = 0x028,
   R_BUSY_HI = 0x02c,
   R_CNT_FIRST = 0x030,
+  R_CNT_WDOG = 0x044,
+  R_CNT_RETRY = 0x048,
   R_CNT_LAST = 0x048,
   R_RING_BASE = 0x100,
   R_RING_STRIDE = 0x40,
@@ -74,6 +77,8 @@ struct Job {
   uint64_t command_cycle = 0;   // CMD.ABORT or CMD.RESET accepted while in flight
   JobExpect original;           // expectation before the command
   int alternative_status = -1;  // also right when a command met the job's end
+  int forced_status = -1;       // fault the test provokes, replaces OK
+  uint8_t expected_flags = 0;   // completion FLAGS
   uint64_t fetch_cycle = 0, cpl_aw_cycle = 0;
   unsigned fetch_wait = 0, cpl_wait = 0;  // memory hold-off of the two handshakes
   Completion record;
@@ -137,6 +142,12 @@ class Bench : public MemListener {
   void set_ring_enable(unsigned ring, bool on);
   void check_quiescent();
   void clear_interrupts();
+  bool host_busy() const;
+  bool irq() const;
+
+  // Provoked detection: one count and INT_STATUS.FAULT
+  void expect_fault(uint32_t counter_addr);
+  uint32_t expected_count(uint32_t counter_addr) const { return fault_counts_[(counter_addr - R_CNT_FIRST) / 4]; }
 
   std::vector<Job>& jobs() { return jobs_; }
   AxiMem& mem() { return mem_; }
@@ -215,6 +226,8 @@ class Bench : public MemListener {
   int assertion_errors_ = 0;
   uint64_t read_accept_ = 0;  // a register access timed out or errors piled up
   bool fault_ie_ = false;
+  std::array<uint32_t, 7> fault_counts_{};
+  bool fault_pending_ = false;  // INT_STATUS.FAULT expected set
   bool pending_effect_ready_ = false;
   uint32_t pending_addr_ = 0, pending_data_ = 0;
 };

@@ -265,6 +265,37 @@ unsigned memory_selftest(const Case& c) {
                 "SLVERR only on the beat in the error range");
   counter.check(recorder.errors.empty(), "legal traffic raised no protocol error");
 
+  // a held range delays its bursts and every burst behind them, and no other
+  {
+    Recorder held_recorder;
+    AxiMem held(c.seed() + 2, &held_recorder);
+    held.add_read_delay({0x5038, 0x5039, 700});
+    const uint64_t held_addresses[3] = {0x5000, 0x5030, 0x5060};  // the middle burst holds byte 0x5038
+    uint64_t accepted[3] = {0, 0, 0}, answered[3] = {0, 0, 0};
+    unsigned issued_count = 0, done = 0, beat_count = 0;
+    AxiPins p;
+    for (uint64_t cycle = 0; cycle < 3000 && done < 3; cycle++) {
+      held.drive(p);
+      p.arvalid = issued_count < 3;
+      p.araddr = issued_count < 3 ? held_addresses[issued_count] : 0;
+      p.arlen = 1;
+      p.arsize = 4;
+      p.arburst = 1;
+      p.arcache = 2;
+      p.rready = true;
+      if (p.rvalid && p.rready && ++beat_count % 2 == 0) answered[done++] = cycle;
+      if (p.arvalid && p.arready) accepted[issued_count++] = cycle;
+      held.edge(p, cycle, false);
+    }
+    counter.check(done == 3, "held reads all answered");
+    counter.check(answered[0] < accepted[0] + 110, "burst before the held range not delayed");
+    counter.check(answered[1] >= accepted[1] + 800, "burst in the held range answered early");
+    counter.check(answered[2] > answered[1], "burst behind the held one overtook it");
+    counter.check(held.delayed_reads() == 1, "one burst counted as held");
+    counter.check(held.last_delayed_beat() == answered[1], "last held beat cycle");
+    counter.check(held_recorder.errors.empty(), "held reads raised no protocol error");
+  }
+
   // protocol faults must be caught
   auto expect_error = [&](const char* what, std::function<void(AxiPins&, uint64_t)> drive_fn, unsigned cycles) {
     Recorder r;

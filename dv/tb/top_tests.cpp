@@ -1165,6 +1165,184 @@ unsigned test_cq_error(const Case& c) {
   return finish(bench, ran);
 }
 
+
+// WATCHDOG
+
+// Watchdog bound of a MODEXP or MODMUL job, from the architecture note
+uint64_t watchdog_bound(const Descriptor& d) {
+  const uint64_t s = d.n_words(), length = s + 1;
+  const uint64_t alu_operations = 5;
+  uint64_t doublings = 0;
+  if (!(d.flags() & FLAG_R2N)) {
+    uint64_t odd = length;
+    while (!(odd & 1)) odd >>= 1;
+    doublings = 128 + odd + 1;
+  }
+  // loads count L words for N, A, B and R², as in the schedule
+  uint64_t words = 2 * length + s;
+  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
+  if (d.opcode() == OP_MODMUL) words += length;
+  if (d.flags() & FLAG_R2N) words += length;
+  return uint64_t(schedule_products(d)) * length * (length + 73) + alu_operations * 8 * (length + 8) +
+         doublings * 8 * (length + 8) + 512 + 4 * words + 4096;
+}
+
+// One operand read of a MODEXP is held back far past the job's watchdog bound
+// with WD_ALLOW at 0. The job must end with FAULT_WATCHDOG and no result, and
+// later jobs on the ring must run normally.
+unsigned test_watchdog(const Case& c) {
+  Bench bench(options(c));
+  start(bench, 5, 5, false);  // ring CTRL.IE clear, so only FAULT can raise irq
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 1));
+  const std::string operand = c.text("stall", "x");
+  const unsigned attempts = unsigned(c.get("attempts", 1));
+  const uint64_t margin = uint64_t(c.get("margin", 20000));
+  // Job start, grant waits and the register read all fit in this many cycles.
+  const uint64_t expiry_slack = 4000;
+  const uint32_t fault_bit = 1u << 16;
+
+  bench.reg_write(R_WD_ALLOW, 0);
+  if (bench.reg_read(R_WD_ALLOW) != 0) bench.fail("WD_ALLOW does not read back 0");
+
+  JobSpec spec;
+  spec.s = s;
+  spec.window = unsigned(c.get("w", 1));
+  spec.n = random_modulus(s, rng, true);
+  spec.a = BigNum::random_below(spec.n, rng);
+  spec.x_bits = unsigned(c.get("xbits", 8));
+  spec.x = top_window_differs(spec.x_bits, spec.window, rng);
+  spec.r2n = c.get("r2n", 1);
+  Descriptor d = build(bench, placer, spec);
+  const uint64_t bound = watchdog_bound(d);
+
+  uint64_t held_addr = 0, held_length = 8ull * s;
+  if (operand == "n") held_addr = d.ptr(D_PTR_N);
+  else if (operand == "a") held_addr = d.ptr(D_PTR_A);
+  else if (operand == "r2n" && spec.r2n) held_addr = d.ptr(D_PTR_R2N);
+  else if (operand == "x") {
+    held_addr = d.ptr(D_PTR_X);
+    held_length = (spec.x_bits + 7) / 8;
+  } else {
+    bench.fail("stall=" + operand + " names no operand this job reads");
+    return bench.error_count();
+  }
+  const uint64_t hold = bound + margin;
+  bench.mem().add_read_delay({held_addr, held_addr + held_length, hold});
+  const uint64_t result_addr = d.ptr(D_PTR_RESULT);
+  const std::vector<uint8_t> result_before = bench.mem().read_bytes(result_addr, 8ull * s);
+
+  int id = bench.add_job(0, d, "stalled modexp");
+  bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
+  bench.jobs()[id].expected_flags = attempts > 1 ? 1 : 0;  // RETRIED
+  printf("    s=%u w=%u X_BITS=%u%s: watchdog bound %llu cycles, reads of %s held %llu cycles\n", s, spec.window,
+         spec.x_bits, spec.r2n ? " R2N" : "", (unsigned long long)bound, operand.c_str(), (unsigned long long)hold);
+
+  if (!bench.run_until([&] { return bench.jobs()[id].fetched; }, 50000)) {
+    bench.fail("stalled job never fetched");
+    return finish(bench, false);
+  }
+  const uint64_t fetch = bench.jobs()[id].fetch_cycle;
+
+  // no expiry before the bound, one soon after it
+  uint64_t expiry_seen = 0;
+  while (!bench.stuck() && !expiry_seen && bench.cycle() < fetch + bound + expiry_slack) {
+    uint32_t count = bench.reg_read(R_CNT_WDOG);
+    uint64_t at = bench.last_read_accept();
+    if (count) {
+      expiry_seen = at;
+      if (at <= fetch + bound)
+        bench.fail("CNT_WDOG is " + std::to_string(count) + " at cycle " + std::to_string(at) +
+                   ", before the bound ends at " + std::to_string(fetch + bound));
+    }
+    bench.run_until([] { return false; }, 50);
+  }
+  if (!bench.mem().delayed_reads()) bench.fail("no read of the held operand was issued");
+  if (!expiry_seen)
+    bench.fail("CNT_WDOG still 0 " + std::to_string(expiry_slack) + " cycles after the watchdog bound " +
+               "[reading: an expiry is counted when it happens]");
+  else
+    printf("    CNT_WDOG set %llu cycles after the descriptor read\n", (unsigned long long)(expiry_seen - fetch));
+  bench.expect_fault(R_CNT_WDOG);
+
+  if (expiry_seen) {
+    for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+      uint32_t count = bench.reg_read(addr);
+      if (count != bench.expected_count(addr))
+        bench.fail("fault counter at " + hex(addr) + " is " + std::to_string(count) + " after the expiry, expected " +
+                   std::to_string(bench.expected_count(addr)));
+    }
+    uint32_t int_status = bench.reg_read(R_INT_STATUS);
+    if (int_status != fault_bit)
+      bench.fail("INT_STATUS " + hex(int_status) + " after the expiry, expected " + hex(fault_bit) +
+                 " [reading: FAULT is set at the detection]");
+  }
+
+  // irq follows FAULT_IE
+  bench.ticks(8);
+  if (bench.irq()) bench.fail("irq high with FAULT_IE and every ring IE clear");
+  bench.reg_write(R_INT_ENABLE, fault_bit);
+  bench.ticks(8);
+  if (expiry_seen && !bench.irq()) bench.fail("irq low with INT_STATUS.FAULT and FAULT_IE set");
+  bench.reg_write(R_INT_ENABLE, 0);
+  bench.ticks(8);
+  if (bench.irq()) bench.fail("irq still high after FAULT_IE was cleared");
+
+  // W1C with bit 16 clear leaves FAULT set
+  bench.reg_write(R_INT_STATUS, 0xffff);
+  uint32_t kept = bench.reg_read(R_INT_STATUS);
+  if (expiry_seen && !(kept & fault_bit)) bench.fail("INT_STATUS.FAULT cleared by a write of 0 to bit 16");
+  bench.reg_write(R_INT_ENABLE, fault_bit);
+
+  // the job ends once its held read has answered
+  bench.run_until([&] { return bench.jobs()[id].completed; }, hold * attempts + allowance(bench));
+  const Job& job = bench.jobs()[id];
+  if (!job.completed) {
+    bench.fail("stalled job has no completion");
+    return finish(bench, false);
+  }
+  if (job.cpl_aw_cycle <= bench.mem().last_delayed_beat())
+    bench.fail("completion AW at cycle " + std::to_string(job.cpl_aw_cycle) + ", before the held read answered at " +
+               std::to_string(bench.mem().last_delayed_beat()));
+  if (bench.mem().read_bytes(result_addr, 8ull * s) != result_before)
+    bench.fail("result bytes of the failed job changed in memory");
+  printf("    completion %s after %u cycles, held read answered at cycle %llu, completion AW at %llu\n",
+         status_name(job.record.status), job.record.cycles, (unsigned long long)bench.mem().last_delayed_beat(),
+         (unsigned long long)job.cpl_aw_cycle);
+  for (unsigned attempt = 1; attempt < attempts; attempt++) {
+    bench.expect_fault(R_CNT_WDOG);
+    bench.expect_fault(R_CNT_RETRY);
+  }
+  while (bench.host_busy()) bench.tick();
+  bench.check_quiescent();
+
+  // W1C of FAULT alone
+  bench.reg_write(R_INT_STATUS, fault_bit);
+  bench.ticks(8);
+  uint32_t after_clear = bench.reg_read(R_INT_STATUS);
+  if (after_clear != 1) bench.fail("INT_STATUS " + hex(after_clear) + " after W1C of FAULT, expected 0x1 (COMP of ring 0)");
+  if (bench.irq()) bench.fail("irq high after INT_STATUS.FAULT was cleared");
+  bench.clear_interrupts();
+
+  // later jobs on the ring reuse the scrubbed context
+  bench.mem().clear_read_delays();
+  bench.reg_write(R_WD_ALLOW, 256);
+  const long later = c.get("after", 4);
+  for (long i = 0; i < later; i++) {
+    JobSpec next = long_job(rng, s, spec.x_bits);
+    next.window = spec.window;
+    next.r2n = spec.r2n;
+    if (i % 2) {
+      next.opcode = OP_MODMUL;
+      next.b = BigNum::random_below(next.n, rng);
+    }
+    bench.add_job(0, build(bench, placer, next), "after the expiry #" + std::to_string(i));
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
 }  // namespace
 
 void register_top_tests() {
@@ -1185,4 +1363,5 @@ void register_top_tests() {
   test_registry()["timing"] = test_timing;
   test_registry()["cq_full"] = test_cq_full;
   test_registry()["reset"] = test_reset;
+  test_registry()["watchdog"] = test_watchdog;
 }
