@@ -57,6 +57,14 @@ Every memory write must be a result that matches the model at its descriptor's
 result address, or a completion record in its slot. Anything else fails the
 test.
 
+The array's own range check is live in every top-level test, so a Montgomery
+result at or above 2N ends its job with FAULT_RANGE and fails the test. The array
+unit test checks every product below 2N on its own.
+
+The ``watchdog`` cases hold one operand read far beyond the job's watchdog bound
+with WD_ALLOW at 0, and check FAULT_WATCHDOG, the fault counters, the FAULT
+interrupt bit and its clearing, and that the context is reused cleanly.
+
 Array unit
 ==========
 

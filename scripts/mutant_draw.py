@@ -95,10 +95,10 @@ def main():
         rows.append({
             "id": f"M{next_id:02d}", "kind": args.kind, "file": path, "line": number,
             "old": text.strip(), "new": new_text.strip(), "test": args.test,
-            "seed": args.seed})
+            "seed": args.seed, "status": "drawn", "note": ""})
         next_id += 1
 
-    fields = ["id", "kind", "file", "line", "old", "new", "test", "seed"]
+    fields = ["id", "kind", "file", "line", "old", "new", "test", "seed", "status", "note"]
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
         writer.writeheader()

@@ -34,6 +34,9 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    else:
+        # Equivalent rows are covered by their proofs, waived rows by their reasons
+        rows = [row for row in rows if row.get("status") not in ("equivalent", "waived")]
     if args.tests:
         rows = [row for row in rows if row["test"] in args.tests]
     if not rows:

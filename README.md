@@ -82,7 +82,27 @@ The CI command is `bash .ci/run`, which installs the packages and runs
 | Cycles per product, one chain alone, L = 17 / 33 / 65 | 74 / 150 / 530 | 68 / 136 / 528 | `make test-array` |
 | Array busy, two interleaved 17-word chains | 86.9 % | 85 % | `make test-array` |
 | Array busy, one 33-word chain | 85.4 % | | `make test-array` |
-| Top-level CI set | 40 passed, 0 failed | | `make test-top` |
+| Array busy, eight 2,048-bit MODEXP jobs (w = 5) on four rings | 96.6 % | | `make test-top TOP_SET=full` |
+| Top-level CI set | 42 passed, 0 failed | | `make test-top` |
+| Top-level regression | 146 passed, 0 failed | | `make test-top TOP_SET=full` |
+| Mutants | 22 killed by their tests, 8 under equivalence proof | | `make mutants` |
+
+Slow-corner setup slack at 575 MHz (1,739 ps), each unit synthesized alone with
+its ports constrained by `syn/constraints.sdc`, from `make synth-unit UNIT=<unit>`.
+The whole design has not been synthesized yet (see the known issues).
+
+| Unit | Cells | Worst slack (ps) |
+| --- | --- | --- |
+| `ozp_regs` | 10,372 | +428 |
+| `ozp_ring_mgr` | 12,066 | +140 |
+| `ozp_dma` | 44,045 | +131 |
+| `ozp_opstore` (16 macros) | 10,556 | +225 |
+| `ozp_aux_alu` | 67,002 | −21 |
+| `ozp_exp_seq` | 27,858 | +307 |
+| `ozp_fault_mgr` | 2,985 | +221 |
+| `ozp_mont_wrap` | 252,317 | +27 |
+| `ozp_mont_slot` (two in the array) | 490,143 | −1,199 |
+| `ozp_mont_pe` (eight in the array) | 87,123 | −353 |
 
 ## Known issues
 
@@ -91,10 +111,18 @@ The CI command is `bash .ci/run`, which installs the packages and runs
   `make test-array` fails at `NUM_PE` 8: 74, 150 and 530 cycles per product at
   L = 17, 33 and 65 against 68, 136 and 528. It is listed in
   `dv/tests/known_failures.list`.
+- Timing at 575 MHz is not met. The processing element misses by 353 ps (the
+  operand select sits in the same cycle as the 16×16 tiles, and the 64-bit
+  negate of the quotient path), the slot's residue check by 1,199 ps (a 16×16
+  multiply and the fold in one cycle), and the ALU by 21 ps (buffer write
+  fan-out). These paths must be pipelined in the RTL.
+- The full design has not been through `make synth`. Flop memories make it
+  about 2.1 million cells, and the run did not finish in the time available.
 - CRT, MULTIEXP and FOLD are not built, so the RSA-2048 and RSA-4096 CRT targets
   and the four-ring utilization target are not measured yet.
-- The retry after a first failed attempt is not built, and no fault injection
-  has been run.
+- The retry after a first failed attempt is not built. At the top level the
+  fault path is exercised only by a watchdog expiry (`watchdog` cases), and no
+  fault has been injected by force from a bound module yet.
 - `ozp_ram_2p` is a flop array. The array slot buffers (128 × 64 and 256 × 64)
   and the ALU buffer (130 × 64) exceed the 4,096 bits that the layout flow
   accepts as flops, so they need register-file macros before `make pnr`.
