@@ -9,7 +9,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint elab test help synth synth-unit mutants
+.PHONY: all lint elab test help synth synth-unit mutants equiv
 
 all: lint elab test
 
@@ -19,7 +19,8 @@ help:
 	@echo "make test    unit and top-level tests"
 	@echo "make synth   Yosys to ASAP7 cells, OpenSTA at the slow corner (NUM_PE 8)"
 	@echo "make synth-unit UNIT=ozp_mont_pe   the same for one unit top"
-	@echo "make mutants run the mutant table against its tests"
+	@echo "make mutants run the killed mutants against their tests, after make equiv"
+	@echo "make equiv   prove the mutants marked equivalent"
 
 # LINT
 lint:
@@ -42,8 +43,11 @@ synth-unit:
 
 # MUTANTS
 MUTANT_JOBS ?= 2
-mutants:
+mutants: equiv
 	python3 scripts/mutant_run.py --jobs $(MUTANT_JOBS)
+
+equiv:
+	BUILD=$(BUILD) dv/mutants/equiv/run.sh
 
 # TESTS
 -include dv/array/array.mk

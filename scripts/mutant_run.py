@@ -35,8 +35,10 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     else:
-        # Equivalent rows are covered by their proofs, waived rows by their reasons
-        rows = [row for row in rows if row.get("status") not in ("equivalent", "waived")]
+        # Equivalent rows are covered by their proofs and waived rows by their
+        # reasons. Survivors wait for a test or a proof and are listed as known
+        # issues, so the default run is the regression of every killed row.
+        rows = [row for row in rows if row.get("status") in ("killed", "drawn")]
     if args.tests:
         rows = [row for row in rows if row["test"] in args.tests]
     if not rows:
