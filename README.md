@@ -71,8 +71,11 @@ OpenSSL's libcrypto headers (Debian `libssl-dev`).
 | `make synth` | Yosys and OpenSTA at the slow corner, 575 MHz |
 
 The CI command is `bash .ci/run`, which installs the packages and runs
-`make lint elab test`. Mutants are listed in `dv/mutants/mutants.tsv` and run by
-`scripts/mutant_run.py`.
+`make lint elab test` and then `make mutants`. The mutant table is
+`dv/mutants/mutants.tsv`. Its lines were drawn with shuf by
+`scripts/mutant_draw.py`, and `make mutants` applies every killed mutant to a
+copy of the tree and checks that its test still fails, after `make equiv` has
+proved the two mutants marked equivalent.
 
 ## Measured results
 
@@ -85,7 +88,7 @@ The CI command is `bash .ci/run`, which installs the packages and runs
 | Array busy, eight 2,048-bit MODEXP jobs (w = 5) on four rings | 96.6 % | | `make test-top TOP_SET=full` |
 | Top-level CI set | 42 passed, 0 failed | | `make test-top` |
 | Top-level regression | 146 passed, 0 failed | | `make test-top TOP_SET=full` |
-| Mutants | 22 killed by their tests, 8 under equivalence proof | | `make mutants` |
+| Mutants | 22 killed, 2 proved equivalent, 2 waived, 4 survived | 30 caught or proved, at most 2 waived | `make mutants` |
 
 Slow-corner setup slack at 575 MHz (1,739 ps), each unit synthesized alone with
 its ports constrained by `syn/constraints.sdc`, from `make synth-unit UNIT=<unit>`.
@@ -129,6 +132,11 @@ The whole design has not been synthesized yet (see the known issues).
 - FOLD in the ALU is not built. For a one-word modulus with c near 2^(k−1)
   repeated folding does not settle below 2N, which the specification must
   settle before it is built.
+- Four mutants survive their tests and have no proof yet: M16 (DMA load
+  response context while no response is valid), M21 and M23 (ALU registers
+  reloaded before they are read) and M22 (an ALU response that was never
+  requested). Each needs a unit check or an equivalence proof. M03 and M07 are
+  the two waivers, with their reasons in the table.
 - MODEXP tables with w = 5 use both banks while the window reads use bank 0, so
   store contention could make the cycle count depend on exponent bits under
   other traffic. The timing-equality tests pass on the single-job cases run.
