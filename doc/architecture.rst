@@ -219,7 +219,7 @@ before the next operation is accepted.
      - ZERO (X = 0), ODD (bit 0), TOPNZ (word len−1 nonzero), SMALL (X < 3)
    * - CMP
      - none. X and M are ``len`` words.
-     - LT (X < M)
+     - LT (X < M), EQ (X = M)
    * - NPRIME
      - dst[0] = −M[0]^−1 mod 2^64 (M odd)
      - 
@@ -235,8 +235,14 @@ before the next operation is accepted.
    * - COPY
      - dst = X
      - 
+   * - RADD
+     - dst = X + Y − 2M if X + Y ≥ 2M, else X + Y. X and Y below 2M. ``len`` words.
+     - 
+   * - FPREP
+     - dst[0] = c = 2^k − M mod 2^64 and dst[1] = k, where k is the bit length of M (``len`` words)
+     - FOLDOK (c < 2^32 and k ≥ 2 m + 2, m the bit length of c)
    * - FOLD
-     - dst = X mod' M for M = 2^k − c: X has 2 ``len`` words, dst is below 2M
+     - dst (``len`` words) = X (2 ``len`` words) after exactly three folds V ← (V mod 2^k) + c·⌊V / 2^k⌋, with c = Y[0] and k = Y[1] as FPREP wrote them. X < 4M² gives dst < 2M.
      - 
 
 Array chain slots (sequencer to array)

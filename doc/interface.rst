@@ -295,6 +295,13 @@ SQ_BASE + 128 *i* and entry *i* of the completion ring at CQ_BASE + 16 *i*.
   class before low class, with round robin inside each class, and fetches the
   descriptor at SQ_HEAD. SQ_HEAD advances by one when the descriptor's read has
   completed.
+* The priority class applies only to this choice. Once a job holds a context it
+  competes with the other jobs in flight by round robin, whatever their classes,
+  for the array's two chain slots and for the auxiliary ALU. A job that waits
+  for a slot is therefore granted one before any other context holds a slot a
+  second time, so its wait is at most three other chains, each within its own
+  job's watchdog bound (see the architecture note), and a low-class job in
+  flight completes beside high-class rings that are always full.
 * At most one job per ring is in flight, so completions within a ring are in
   submission order. Across rings the order is free.
 * The result is written before the completion record. The completion record is
@@ -474,6 +481,15 @@ The FOLD flag computes with folding reduction for N = 2^k − c, where k is the
 bit length of N and c is below 2^32. It is accepted with MODEXP, MULTIEXP and
 MODMUL. The result is the same as without FOLD.
 
+Every reduction in folding mode is exactly three folds, so the schedule depends
+on the sizes only. Three folds bring any product of two values below 2N back
+below 2N when k ≥ 2 m + 2, where m is the bit length of c. A modulus with a
+longer c would need a number of folds that grows without bound as m approaches
+k, so it is rejected with FOLD_FORM (argument check 8). Every modulus of 66 bits
+or more with c below 2^32 is accepted. For a one-word modulus of k bits the
+accepted c are those below 2^((k − 2)/2), rounded down to a whole bit length
+(for k = 64, c below 2^31).
+
 When an R² flag is clear the engine computes that value itself. The supplied
 value must be correct. A wrong supplied R² gives a wrong result or, for CRT, a
 verification fault.
@@ -515,7 +531,7 @@ whatever the values.
      - A, B or c not below N
    * - 8
      - FOLD_FORM
-     - FOLD set and 2^k − N ≥ 2^32
+     - FOLD set, and c = 2^k − N ≥ 2^32 or k < 2 m + 2 (k the bit length of N, m that of c)
 
 Size ranges used by check 2:
 

@@ -173,6 +173,8 @@
 `define OZP_ALU_MODSUB    4'd6      // dst = X - Y mod M
 `define OZP_ALU_COPY      4'd7      // dst = X
 `define OZP_ALU_FOLD      4'd8      // dst = X[2len] folded mod M = 2^k - c
+`define OZP_ALU_RADD      4'd9      // dst = X + Y mod' 2M, X and Y below 2M
+`define OZP_ALU_FPREP     4'd10     // dst[0] = 2^k - M, dst[1] = k
 `define OZP_ALU_ARG_W     8
 
 // ALU response flags
@@ -181,6 +183,8 @@
 `define OZP_AF_TOPNZ      2         // X[len-1] != 0
 `define OZP_AF_SMALL      3         // X < 3
 `define OZP_AF_LT         4         // X < M
+`define OZP_AF_EQ         5         // X == M
+`define OZP_AF_FOLDOK     6         // FPREP: c < 2^32 and k >= 2 bitlen(c) + 2
 `define OZP_AF_W          8
 
 // DMA STORE RESPONSE
