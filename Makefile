@@ -9,7 +9,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint elab test help synth synth-unit mutants equiv
+.PHONY: all lint elab test help synth synth-unit mutants equiv formal
 
 all: lint elab test
 
@@ -21,6 +21,7 @@ help:
 	@echo "make synth-unit UNIT=ozp_mont_pe   the same for one unit top"
 	@echo "make mutants run the killed mutants against their tests, after make equiv"
 	@echo "make equiv   prove the mutants marked equivalent"
+	@echo "make formal  SymbiYosys proofs in dv/formal"
 
 # LINT
 lint:
@@ -40,6 +41,10 @@ synth:
 
 synth-unit:
 	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(UNIT)
+
+# FORMAL
+formal:
+	BUILD=$(BUILD) dv/formal/run.sh
 
 # MUTANTS
 MUTANT_JOBS ?= 2
