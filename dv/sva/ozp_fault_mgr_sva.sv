@@ -7,6 +7,9 @@ module ozp_fault_mgr_sva (
     input logic [1:0] ctx_alloc_id,
     input logic       init_done,
     input logic [3:0] scrub_req,
+    input logic [3:0] scrub_done,
+    input logic       ctx_release,
+    input logic [1:0] ctx_release_id,
     input logic [3:0] fm_stop,
     input logic [3:0] ctx_drop,
     input logic [3:0] fm_end,
@@ -24,6 +27,20 @@ module ozp_fault_mgr_sva (
 
   genvar c;
   for (c = 0; c < 4; c++) begin : g_ctx
+    // Released or reset, and no scrub finished since
+    logic dirty_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        dirty_reg <= 1'b1;
+      end else if (ctx_release && (ctx_release_id == c)) begin
+        dirty_reg <= 1'b1;
+      end else if (scrub_done[c]) begin
+        dirty_reg <= 1'b0;
+      end
+    end
+
+    a_clean_scrubbed: assert property (ctx_clean[c] |-> !dirty_reg);
     a_end_after_stop: assert property (fm_end[c] |-> $past(fm_stop[c]) && !fm_stop[c]);
     a_end_pulse: assert property (fm_end[c] |=> !fm_end[c]);
     a_grant_not_stopped: assert property (rel_grant[c] |-> !fm_stop[c]);
