@@ -79,3 +79,5 @@ bind ozp_mont_array ozp_array_chk u_array_chk (
     .det_code  (det_code),
     .slot_ctx  (slot_ctx)
 );
+
+bind ozp_mont_check ozp_mont_check_sva u_mont_check_sva (.*);
