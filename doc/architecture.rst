@@ -486,8 +486,8 @@ through a wrap FIFO sized for two rows of the largest product.
   N, Q = Σ q_i and T. Because R ≡ 1 there, A·B + Q·N ≡ T must hold (A·B ≡ T for
   plain products). The residues of A, B and N are taken where those values are
   loaded or produced, never from the buffers that feed the multipliers. The
-  check is pipelined and raises ``done`` (and ``det_valid`` with it) 6 cycles
-  after the cycle of the product's last result word.
+  three checks of a product end 6 cycles after its last result word, when the
+  check raises ``done``, and a detection raises ``det_valid`` in that cycle.
 * Range check: each Montgomery result is compared with 2N as it streams out.
 * Length check: a second row counter per slot is compared with L when a product
   ends, so a product that ends a row early is a detection.
