@@ -54,7 +54,7 @@ module ozp_mont_check (
   localparam TARGET_A = 2'd2;
   localparam TARGET_B = 2'd3;
 
-  // Chunk sum of a 64-bit word, congruent to the word modulo 2^16 - 1
+  // Chunk sum of a word
   function [WW-1:0] res_word;
     input [63:0] w;
     begin
@@ -82,113 +82,113 @@ module ozp_mont_check (
     end
   endfunction
 
-  integer k;
+  integer            k;
 
   // INPUT STAGE
-  reg load_valid_reg;
-  reg [1:0] load_target_reg;
-  reg load_bank_reg;
-  reg load_first_reg;
-  reg [WW-1:0] load_word_reg;
-  reg issue_valid_reg;
-  reg issue_parity_reg;
-  reg issue_aone_reg;
-  reg issue_abank_reg;
-  reg issue_bone_reg;
-  reg issue_bbank_reg;
-  reg ev_valid_reg;
-  reg ev_parity_reg;
-  reg [WW-1:0] ev_q_word_reg;
-  reg [WW-1:0] ev_low_word_reg;
-  reg res_valid_reg;
-  reg res_first_reg;
-  reg res_last_reg;
-  reg res_plain_reg;
-  reg res_parity_reg;
-  reg res_below_reg;
-  reg [WW-1:0] res_word_reg;
+  reg                load_valid_reg;
+  reg     [     1:0] load_target_reg;
+  reg                load_bank_reg;
+  reg                load_first_reg;
+  reg     [  WW-1:0] load_word_reg;
+  reg                issue_valid_reg;
+  reg                issue_parity_reg;
+  reg                issue_aone_reg;
+  reg                issue_abank_reg;
+  reg                issue_bone_reg;
+  reg                issue_bbank_reg;
+  reg                ev_valid_reg;
+  reg                ev_parity_reg;
+  reg     [  WW-1:0] ev_q_word_reg;
+  reg     [  WW-1:0] ev_low_word_reg;
+  reg                res_valid_reg;
+  reg                res_first_reg;
+  reg                res_last_reg;
+  reg                res_plain_reg;
+  reg                res_parity_reg;
+  reg                res_below_reg;
+  reg     [  WW-1:0] res_word_reg;
 
   // RANGE COMPARE
-  reg below_reg;
-  reg n_top_reg;
-  wire [63:0] two_n;
-  wire below_so_far;
-  wire below_next;
+  reg                below_reg;
+  reg                n_top_reg;
+  wire    [    63:0] two_n;
+  wire               below_so_far;
+  wire               below_next;
 
   // ACCUMULATORS
-  reg [AW-1:0] n_res_reg;
-  reg [AW-1:0] a_bank_res_reg[0:1];
-  reg [AW-1:0] b_bank_res_reg[0:1];
-  reg [AW-1:0] a_res_reg[0:1];
-  reg a_prev_reg[0:1];
-  reg a_keep_reg[0:1];
-  reg [AW-1:0] b_res_reg[0:1];
-  reg b_prev_reg[0:1];
-  reg [AW-1:0] q_res_reg[0:1];
-  reg [AW-1:0] low_res_reg[0:1];
-  reg [LW-1:0] rows_reg[0:1];
-  reg [AW-1:0] t_res_reg;
-  reg [AW-1:0] prev_res_reg;
-  reg [AW-1:0] last_a_res_reg;
-  wire [AW-1:0] t_base;
-  wire [AW-1:0] t_res_next;
-  wire [AW-1:0] low_sel;
-  wire [TW-1:0] t_full;
-  wire [AW-1:0] a_res_now;
-  wire product_end;
+  reg     [  AW-1:0] n_res_reg;
+  reg     [  AW-1:0] a_bank_res_reg    [0:1];
+  reg     [  AW-1:0] b_bank_res_reg    [0:1];
+  reg     [  AW-1:0] a_res_reg         [0:1];
+  reg                a_prev_reg        [0:1];
+  reg                a_keep_reg        [0:1];
+  reg     [  AW-1:0] b_res_reg         [0:1];
+  reg                b_prev_reg        [0:1];
+  reg     [  AW-1:0] q_res_reg         [0:1];
+  reg     [  AW-1:0] low_res_reg       [0:1];
+  reg     [  LW-1:0] rows_reg          [0:1];
+  reg     [  AW-1:0] t_res_reg;
+  reg     [  AW-1:0] prev_res_reg;
+  reg     [  AW-1:0] last_a_res_reg;
+  wire    [  AW-1:0] t_base;
+  wire    [  AW-1:0] t_res_next;
+  wire    [  AW-1:0] low_sel;
+  wire    [  TW-1:0] t_full;
+  wire    [  AW-1:0] a_res_now;
+  wire               product_end;
 
   // CHECK PIPELINE
-  reg c1_valid_reg;
-  reg c1_plain_reg;
-  reg c1_below_reg;
-  reg c1_rows_ok_reg;
-  reg [AW-1:0] c1_a_reg;
-  reg [AW-1:0] c1_b_reg;
-  reg [AW-1:0] c1_q_reg;
-  reg [AW-1:0] c1_n_reg;
-  reg [TW-1:0] c1_t_reg;
+  reg                c1_valid_reg;
+  reg                c1_plain_reg;
+  reg                c1_below_reg;
+  reg                c1_rows_ok_reg;
+  reg     [  AW-1:0] c1_a_reg;
+  reg     [  AW-1:0] c1_b_reg;
+  reg     [  AW-1:0] c1_q_reg;
+  reg     [  AW-1:0] c1_n_reg;
+  reg     [  TW-1:0] c1_t_reg;
 
-  reg c2_valid_reg;
-  reg c2_plain_reg;
-  reg c2_below_reg;
-  reg c2_rows_ok_reg;
-  reg [RW-1:0] c2_a_reg;
-  reg [RW-1:0] c2_b_reg;
-  reg [RW-1:0] c2_q_reg;
-  reg [RW-1:0] c2_n_reg;
-  reg [RW-1:0] c2_t_reg;
+  reg                c2_valid_reg;
+  reg                c2_plain_reg;
+  reg                c2_below_reg;
+  reg                c2_rows_ok_reg;
+  reg     [  RW-1:0] c2_a_reg;
+  reg     [  RW-1:0] c2_b_reg;
+  reg     [  RW-1:0] c2_q_reg;
+  reg     [  RW-1:0] c2_n_reg;
+  reg     [  RW-1:0] c2_t_reg;
 
-  reg c3_valid_reg;
-  reg c3_below_reg;
-  reg c3_rows_ok_reg;
-  reg c3_plain_reg;
-  reg [PW-1:0] c3_ab_lo_reg;
-  reg [PW-1:0] c3_ab_hi_reg;
-  reg [PW-1:0] c3_qn_lo_reg;
-  reg [PW-1:0] c3_qn_hi_reg;
-  reg [RW-1:0] c3_t_neg_reg;
+  reg                c3_valid_reg;
+  reg                c3_below_reg;
+  reg                c3_rows_ok_reg;
+  reg                c3_plain_reg;
+  reg     [  PW-1:0] c3_ab_lo_reg;
+  reg     [  PW-1:0] c3_ab_hi_reg;
+  reg     [  PW-1:0] c3_qn_lo_reg;
+  reg     [  PW-1:0] c3_qn_hi_reg;
+  reg     [  RW-1:0] c3_t_neg_reg;
 
-  reg c4_valid_reg;
-  reg c4_range_bad_reg;
-  reg c4_length_bad_reg;
-  reg [DW-1:0] c4_diff_reg;
+  reg                c4_valid_reg;
+  reg                c4_range_bad_reg;
+  reg                c4_length_bad_reg;
+  reg     [  DW-1:0] c4_diff_reg;
 
-  wire [2*RW-1:0] ab_lo_value;
-  wire [2*RW-1:0] ab_hi_value;
-  wire [2*RW-1:0] qn_lo_value;
-  wire [2*RW-1:0] qn_hi_value;
-  wire [DW-1:0] diff_next;
-  wire [RW:0] diff_fold;
-  wire residue_bad;
+  wire    [2*RW-1:0] ab_lo_value;
+  wire    [2*RW-1:0] ab_hi_value;
+  wire    [2*RW-1:0] qn_lo_value;
+  wire    [2*RW-1:0] qn_hi_value;
+  wire    [  DW-1:0] diff_next;
+  wire    [    RW:0] diff_fold;
+  wire               residue_bad;
 
-  reg det_valid_reg;
-  reg [1:0] det_code_reg;
-  reg done_reg;
+  reg                det_valid_reg;
+  reg     [     1:0] det_code_reg;
+  reg                done_reg;
 
   // INPUT STAGE
-  // Every input is registered once and words are reduced to their chunk
-  // sums on the way in. All later logic sees the inputs one cycle late, so
-  // loads, issues, row events and results keep their order.
+  // Every input is registered once, words as chunk sums. All later logic sees
+  // the inputs one cycle late, so loads, issues, row events and results keep
+  // their order.
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       load_valid_reg  <= 1'b0;
@@ -255,14 +255,12 @@ module ozp_mont_check (
           n_res_reg <= res_acc(load_first_reg ? {AW{1'b0}} : n_res_reg, load_word_reg);
         end
         TARGET_A: begin
-          a_bank_res_reg[load_bank_reg] <= res_acc(
-              load_first_reg ? {AW{1'b0}} : a_bank_res_reg[load_bank_reg], load_word_reg
-          );
+          a_bank_res_reg[load_bank_reg] <=
+              res_acc(load_first_reg ? {AW{1'b0}} : a_bank_res_reg[load_bank_reg], load_word_reg);
         end
         TARGET_B: begin
-          b_bank_res_reg[load_bank_reg] <= res_acc(
-              load_first_reg ? {AW{1'b0}} : b_bank_res_reg[load_bank_reg], load_word_reg
-          );
+          b_bank_res_reg[load_bank_reg] <=
+              res_acc(load_first_reg ? {AW{1'b0}} : b_bank_res_reg[load_bank_reg], load_word_reg);
         end
         default: ;
       endcase
@@ -304,9 +302,9 @@ module ozp_mont_check (
                                          a_bank_res_reg[issue_abank_reg];
         b_res_reg[issue_parity_reg]   <= issue_bone_reg ? {{(AW - 1) {1'b0}}, 1'b1} :
                                          b_bank_res_reg[issue_bbank_reg];
-        q_res_reg[issue_parity_reg]   <= {AW{1'b0}};
+        q_res_reg[issue_parity_reg] <= {AW{1'b0}};
         low_res_reg[issue_parity_reg] <= {AW{1'b0}};
-        rows_reg[issue_parity_reg]    <= {LW{1'b0}};
+        rows_reg[issue_parity_reg] <= {LW{1'b0}};
       end
       if (ev_valid_reg) begin
         q_res_reg[ev_parity_reg]   <= res_acc(q_res_reg[ev_parity_reg], ev_q_word_reg);
@@ -318,9 +316,9 @@ module ozp_mont_check (
 
   // RESULT RESIDUE
   // A plain product adds the low half shifted out by its rows
-  assign t_base      = res_first_reg ? {AW{1'b0}} : t_res_reg;
-  assign t_res_next  = res_acc(t_base, res_word_reg);
-  assign low_sel     = res_plain_reg ? low_res_reg[res_parity_reg] : {AW{1'b0}};
+  assign t_base = res_first_reg ? {AW{1'b0}} : t_res_reg;
+  assign t_res_next = res_acc(t_base, res_word_reg);
+  assign low_sel = res_plain_reg ? low_res_reg[res_parity_reg] : {AW{1'b0}};
   assign t_full      = {4'h0, t_base[RW-1:0]} + {{(TW - 3) {1'b0}}, t_base[AW-1:RW]} +
                        {2'b00, res_word_reg} + {1'b0, low_sel};
   assign product_end = res_valid_reg && res_last_reg;
@@ -344,9 +342,6 @@ module ozp_mont_check (
   end
 
   // CHECK PIPELINE
-  // Stage 1 takes the raw sums at the product's end, stage 2 folds them to
-  // 16 bits, stage 3 forms A·B and Q·N as two 16 x 8 products each, stage 4
-  // adds their terms and the complement of T, and stage 5 decides.
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       c1_valid_reg  <= 1'b0;
@@ -357,16 +352,16 @@ module ozp_mont_check (
       det_code_reg  <= `OZP_DET_NONE;
       done_reg      <= 1'b0;
     end else begin
-      c1_valid_reg  <= product_end;
-      c2_valid_reg  <= c1_valid_reg;
-      c3_valid_reg  <= c2_valid_reg;
-      c4_valid_reg  <= c3_valid_reg;
+      c1_valid_reg <= product_end;
+      c2_valid_reg <= c1_valid_reg;
+      c3_valid_reg <= c2_valid_reg;
+      c4_valid_reg <= c3_valid_reg;
       det_valid_reg <= c4_valid_reg && (residue_bad || c4_range_bad_reg || c4_length_bad_reg);
       det_code_reg  <= !c4_valid_reg ? `OZP_DET_NONE :
                        residue_bad ? `OZP_DET_RESIDUE :
                        c4_range_bad_reg ? `OZP_DET_RANGE :
                        c4_length_bad_reg ? `OZP_DET_LENGTH : `OZP_DET_NONE;
-      done_reg      <= c4_valid_reg;
+      done_reg <= c4_valid_reg;
     end
   end
 
@@ -409,8 +404,7 @@ module ozp_mont_check (
   end
 
   // Term sum
-  // Each 32-bit product adds its two halves. The one's complement of T is
-  // -T modulo 2^16 - 1.
+  // The one's complement of T is -T modulo 2^16 - 1
   assign ab_lo_value = {8'h00, c3_ab_lo_reg};
   assign ab_hi_value = {c3_ab_hi_reg, 8'h00};
   assign qn_lo_value = {8'h00, c3_qn_lo_reg};
@@ -430,11 +424,12 @@ module ozp_mont_check (
   // Decision
   // The folded difference is below 2^16 + 7, so it is a multiple of
   // 2^16 - 1 only as 0 or 2^16 - 1.
-  assign diff_fold   = {1'b0, c4_diff_reg[RW-1:0]} + {{(2 * RW - DW + 1) {1'b0}}, c4_diff_reg[DW-1:RW]};
+  assign diff_fold = {1'b0, c4_diff_reg[RW-1:0]} +
+                     {{(2 * RW - DW + 1) {1'b0}}, c4_diff_reg[DW-1:RW]};
   assign residue_bad = (diff_fold != {(RW + 1) {1'b0}}) && (diff_fold != {1'b0, {RW{1'b1}}});
 
-  assign det_valid   = det_valid_reg;
-  assign det_code    = det_code_reg;
-  assign done        = done_reg;
+  assign det_valid = det_valid_reg;
+  assign det_code = det_code_reg;
+  assign done = done_reg;
 
 endmodule

@@ -52,58 +52,58 @@ module ozp_mont_check_sva (
   endfunction
 
   // OPERAND MODEL
-  int unsigned       n_mod;
-  int unsigned       a_bank_mod       [2];
-  int unsigned       b_bank_mod       [2];
-  int unsigned       a_mod            [2];
-  int unsigned       b_mod            [2];
-  logic              a_prev           [2];
-  logic              a_keep           [2];
-  logic              b_prev           [2];
-  int unsigned       q_mod            [2];
-  int unsigned       low_mod          [2];
-  logic     [LW-1:0] rows             [2];
-  int unsigned       t_mod;
-  int unsigned       prev_mod;
-  int unsigned       last_a_mod;
+  int unsigned          n_mod;
+  int unsigned          a_bank_mod   [      2];
+  int unsigned          b_bank_mod   [      2];
+  int unsigned          a_mod        [      2];
+  int unsigned          b_mod        [      2];
+  logic                 a_prev       [      2];
+  logic                 a_keep       [      2];
+  logic                 b_prev       [      2];
+  int unsigned          q_mod        [      2];
+  int unsigned          low_mod      [      2];
+  logic        [LW-1:0] rows         [      2];
+  int unsigned          t_mod;
+  int unsigned          prev_mod;
+  int unsigned          last_a_mod;
 
   // T - 2N, word by word from the bottom
-  logic              borrow;
-  logic              n_carry;
+  logic                 borrow;
+  logic                 n_carry;
 
   // EXPECTED DECISIONS
-  logic              expect_valid     [LATENCY];
-  logic     [   1:0] expect_code      [LATENCY];
+  logic                 expect_valid [LATENCY];
+  logic        [   1:0] expect_code  [LATENCY];
 
-  int unsigned       a_now;
-  int unsigned       b_now;
-  int unsigned       t_now;
-  int unsigned       t_total;
-  int unsigned       lhs;
-  logic     [  63:0] two_n_word;
+  int unsigned          a_now;
+  int unsigned          b_now;
+  int unsigned          t_now;
+  int unsigned          t_total;
+  int unsigned          lhs;
+  logic        [  63:0] two_n_word;
   // Only the borrow of the difference is read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [  64:0] difference;
+  logic        [  64:0] difference;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              below;
-  logic              residue_fail;
-  logic              range_fail;
-  logic              length_fail;
-  logic     [   1:0] code_now;
+  logic                 below;
+  logic                 residue_fail;
+  logic                 range_fail;
+  logic                 length_fail;
+  logic        [   1:0] code_now;
 
   always_comb begin
-    a_now        = a_keep[res_parity] ? last_a_mod : a_prev[res_parity] ? prev_mod : a_mod[res_parity];
-    b_now        = b_prev[res_parity] ? prev_mod : b_mod[res_parity];
-    t_now        = add_mod(res_first ? 0 : t_mod, word_mod(res_t));
-    t_total      = res_plain ? add_mod(t_now, low_mod[res_parity]) : t_now;
-    lhs          = res_plain ? mul_mod(a_now, b_now) :
-                   add_mod(mul_mod(a_now, b_now), mul_mod(q_mod[res_parity], n_mod));
-    two_n_word   = {res_n[62:0], res_first ? 1'b0 : n_carry};
-    difference   = {1'b0, res_t} - {1'b0, two_n_word} - {64'd0, !res_first && borrow};
-    below        = difference[64] || res_n[63];
+    a_now = a_keep[res_parity] ? last_a_mod : a_prev[res_parity] ? prev_mod : a_mod[res_parity];
+    b_now = b_prev[res_parity] ? prev_mod : b_mod[res_parity];
+    t_now = add_mod(res_first ? 0 : t_mod, word_mod(res_t));
+    t_total = res_plain ? add_mod(t_now, low_mod[res_parity]) : t_now;
+    lhs = res_plain ? mul_mod(a_now, b_now) :
+        add_mod(mul_mod(a_now, b_now), mul_mod(q_mod[res_parity], n_mod));
+    two_n_word = {res_n[62:0], res_first ? 1'b0 : n_carry};
+    difference = {1'b0, res_t} - {1'b0, two_n_word} - {64'd0, !res_first && borrow};
+    below = difference[64] || res_n[63];
     residue_fail = (lhs != t_total);
-    range_fail   = !res_plain && !below;
-    length_fail  = (rows[res_parity] != len);
+    range_fail = !res_plain && !below;
+    length_fail = (rows[res_parity] != len);
     code_now     = residue_fail ? `OZP_DET_RESIDUE :
                    range_fail ? `OZP_DET_RANGE :
                    length_fail ? `OZP_DET_LENGTH : `OZP_DET_NONE;
@@ -134,8 +134,14 @@ module ozp_mont_check_sva (
       if (load_valid) begin
         case (load_target)
           2'd0: n_mod <= add_mod(load_first ? 0 : n_mod, word_mod(load_data));
-          2'd2: a_bank_mod[load_bank] <= add_mod(load_first ? 0 : a_bank_mod[load_bank], word_mod(load_data));
-          2'd3: b_bank_mod[load_bank] <= add_mod(load_first ? 0 : b_bank_mod[load_bank], word_mod(load_data));
+          2'd2:
+          a_bank_mod[load_bank] <= add_mod(
+              load_first ? 0 : a_bank_mod[load_bank], word_mod(load_data)
+          );
+          2'd3:
+          b_bank_mod[load_bank] <= add_mod(
+              load_first ? 0 : b_bank_mod[load_bank], word_mod(load_data)
+          );
           default: ;
         endcase
       end
@@ -191,8 +197,13 @@ module ozp_mont_check_sva (
   // DECISIONS
   a_done_latency :
   assert property (@(posedge clk) disable iff (!rst_n) done == expect_valid[LATENCY-1])
-  else $error("check done=%0d, expected %0d (%0d cycles after the last result word)",
-              done, expect_valid[LATENCY-1], LATENCY);
+  else
+    $error(
+        "check done=%0d, expected %0d (%0d cycles after the last result word)",
+        done,
+        expect_valid[LATENCY-1],
+        LATENCY
+    );
 
   a_det_valid :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,7 +20,7 @@ module m16_miter (
     input wire                    wr_idle
 );
 
-  reg first_reg = 1'b1;
+  reg                     first_reg = 1'b1;
 
   wire                    gold_load_ready;
   wire                    gold_beat_ready;
