@@ -53,16 +53,16 @@ module ozp_mont_check_sva (
 
   // OPERAND MODEL
   int unsigned          n_mod;
-  int unsigned          a_bank_mod   [      2];
-  int unsigned          b_bank_mod   [      2];
-  int unsigned          a_mod        [      2];
-  int unsigned          b_mod        [      2];
-  logic                 a_prev       [      2];
-  logic                 a_keep       [      2];
-  logic                 b_prev       [      2];
-  int unsigned          q_mod        [      2];
-  int unsigned          low_mod      [      2];
-  logic        [LW-1:0] rows         [      2];
+  int unsigned          a_bank_mod   [        0:1];
+  int unsigned          b_bank_mod   [        0:1];
+  int unsigned          a_mod        [        0:1];
+  int unsigned          b_mod        [        0:1];
+  logic                 a_prev       [        0:1];
+  logic                 a_keep       [        0:1];
+  logic                 b_prev       [        0:1];
+  int unsigned          q_mod        [        0:1];
+  int unsigned          low_mod      [        0:1];
+  logic        [LW-1:0] rows         [        0:1];
   int unsigned          t_mod;
   int unsigned          prev_mod;
   int unsigned          last_a_mod;
@@ -72,8 +72,8 @@ module ozp_mont_check_sva (
   logic                 n_carry;
 
   // EXPECTED DECISIONS
-  logic                 expect_valid [LATENCY];
-  logic        [   1:0] expect_code  [LATENCY];
+  logic                 expect_valid [0:LATENCY-1];
+  logic        [   1:0] expect_code  [0:LATENCY-1];
 
   int unsigned          a_now;
   int unsigned          b_now;
