@@ -584,7 +584,7 @@ Status codes
      - SLVERR or DECERR on a descriptor, operand or result access of the job
    * - 8
      - FAULT_RESIDUE
-     - Residue check failed in both attempts
+     - Residue check, or the row-count check of a product, failed in both attempts
    * - 9
      - FAULT_RANGE
      - Range check failed in both attempts
