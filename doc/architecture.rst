@@ -379,10 +379,15 @@ Arbitration
 
 The priority class of a ring applies only when a ring is picked for a free
 context. Every shared resource after that is granted round robin over the
-contexts in flight, whatever their class: the two array slots (a context holds
-one slot for its whole chain), the ALU request channel, the DMA load and store
-channel, and the done channel. A context therefore waits for a slot at most
-for the chains of the other three contexts, which bounds its grant wait.
+contexts in flight, whatever their class: the ALU request channel, the DMA load
+and store channel, and the done channel. Each context has two chain engines,
+and the two array slots and the window reader are granted round robin over the
+eight engines. An engine holds one slot for its whole chain and never waits for
+the ALU or the other slot while it holds one. Only the two halves of a CRT job
+use the second engine. An engine therefore waits for a slot at most for the
+chains of the other engines, which bounds its grant wait.
+
+Within a context only one ALU operation is outstanding at a time.
 
 Each bank of the operand store grants round robin over its five ports and the
 scrubber. The DMA serves descriptor reads, loads, stores and completion writes
@@ -400,7 +405,10 @@ decode, hence the three-cycle latency.
 Region map
 ----------
 
-Word offsets are the same in both banks.
+Word offsets are the same in both banks. A region is 128 words, so every value
+of up to 65 words fits in one, and the words above a value that a program
+reads past its end are zero, because the context is scrubbed before the job and
+every region below is written by one step only.
 
 .. list-table::
    :header-rows: 1
@@ -446,10 +454,85 @@ Word offsets are the same in both banks.
      - Result
      - 
 
-For CRT, bank 0 holds the p half and bank 1 the q half (prime in MOD, dp or dq
-in EXP, R² in RSQ, c reduced in BASE, each table of up to 32 entries of L_p or
-L_q ≤ 33 words at 0x000). N, e, c and the verification table use TMP regions
-and are fixed with the CRT program.
+CRT keeps the p half in bank 0 and the q half in bank 1, with the values of the
+N domain spread over the regions that the halves do not use. L_p, L_q and L_N
+are the Montgomery lengths of p, q and N, and L_b is the larger of L_p and L_q.
+The loaded operands (p, q, dp, dq, qinv, N, e, c and any supplied R²) are never
+overwritten, so a retry can start again from the store.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - CRT, bank 0
+     - CRT, bank 1
+   * - 0x000
+     - p table, entry *i* at *i* L_p (entry 1 is c·R mod p from the Horner steps), later the verification table, entry *i* at *i* L_N
+     - q table, entry *i* at *i* L_q, later R·2^t mod N for the R² chain of N
+   * - 0x100
+     - 
+     - h·q (2 L_b words)
+   * - 0x180
+     - 
+     - verification result before the final subtraction
+   * - 0x200
+     - Horner X = M(acc, R²), later qinv·d before the final subtraction
+     - Horner X, later the verification result
+   * - 0x280
+     - Horner Y = M(chunk, R²)
+     - Horner Y
+   * - 0x300
+     - Horner accumulator
+     - Horner accumulator
+   * - 0x340
+     - d = (m_p − m_q)·R mod p
+     - 
+   * - 0x380
+     - R·2^t mod p for the R² chain, later m_p·R mod p reduced
+     - R·2^t mod q for the R² chain
+   * - 0x3c0
+     - R² mod p before the final subtraction, later m_q·R mod p reduced
+     - R² mod q before the final subtraction
+   * - 0x420
+     - n' of p
+     - n' of q
+   * - 0x421
+     - n' of N
+     - 
+   * - 0x440
+     - m_p·R mod p from the p chain
+     - m_q before the final subtraction
+   * - 0x480
+     - p (L_p words)
+     - q (L_q words)
+   * - 0x500
+     - dp
+     - dq
+   * - 0x580
+     - R² mod p, below p
+     - R² mod q, below q
+   * - 0x600
+     - N (L_N words)
+     - e
+   * - 0x680
+     - c (L_N words)
+     - R² mod N
+   * - 0x700
+     - h = qinv·(m_p − m_q) mod p
+     - m, the result
+   * - 0x780
+     - qinv (L_p words)
+     - m_q
+
+The table of a half spans up to 32 L_h ≤ 1,056 words and covers the Horner
+scratch words, which are dead by then. The Horner chunks of c are read from
+bank 0 at 0x680 + *j* L_h, and those of m_q from bank 1 at 0x780 + *j* L_p.
+Both values have at most 64 words, so every chunk ends below 97 words into its
+region.
+
+MULTIEXP keeps its joint table of up to 16 entries of L words in bank 0 at
+*i* L. FOLD adds c and k at 0x422 and 0x423 of bank 0 and a plain product of
+2 L words at 0x680 of bank 1.
 
 Montgomery array
 ================
@@ -493,7 +576,10 @@ through a wrap FIFO sized for two rows of the largest product.
 Schedules
 =========
 
-Let L = s + 1, w the window, n_X = X_BITS and W_X = ceil(n_X / w).
+Let L = s + 1, w the window, n_X = X_BITS and W_X = ceil(n_X / w). Every
+schedule below is fixed by the sizes, w and the flags. A product that reads what
+an earlier chain of the same job wrote needs no fence, because the earlier chain
+has ended before the next one starts.
 
 MODEXP
 ------
@@ -524,21 +610,100 @@ MODMUL
 M(A, B) with B from the stage, then M(R², PREV) into TMP1, FINSUB, result
 store. P = 2, plus m without R2N.
 
+CRT
+---
+
+The job runs as a fixed list of chains and ALU operations. The two
+exponentiations run at the same time, one chain per half on its own slot, and
+everything else runs one step at a time. For a half h (p or q) let s_h be its
+word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
+number of L_h-word chunks of c. Let K_g = ceil(s_q / L_p), the number of chunks
+of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
+
+1. Load p, q, dp, dq, qinv (L_p or L_q words), N and c (L_N words), e
+   (ceil(E_BITS / 64) words) and each R² whose flag is set.
+2. Checks, all of them every time: CHECK N, p and q (len s, s_p, s_q), CHECK
+   dp and dq (len s_p, s_q), CHECK e (arg E_BITS mod 64), CMP c < N (len L_N).
+   Then NPRIME of p, q and N.
+3. For p and then q, with its R² flag clear: RDBL into 0x380 with arg
+   128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB into
+   RSQ. R² mod p must be below p for the Horner products.
+4. Horner steps for p and then q, giving c·R mod h in table entry 1. The first
+   chain is M(c_top, R²). Each later chunk j, from the top down, is a chain of
+   M(R², acc) into X and M(c_j, R²) into Y, followed by RADD X + Y. The last
+   step writes entry 1. Every chunk is below R and R² below h, so each product
+   stays below 2h, and RADD keeps the sum below 2h.
+5. The two exponent chains at once. Each is step 4 and 5 of MODEXP on its own
+   bank, except that T1 is already in the table, so the table starts with
+   T0 = M(R², 1). The p chain ends with M(T0, acc) into 0x440, which keeps
+   m_p·R mod p. The q chain ends with M(1, acc) into 0x440, which gives m_q.
+6. Garner: FINSUB of m_p·R mod p and of m_q. Horner steps of m_q over p give
+   m_q·R mod p, then FINSUB and MODSUB give d = (m_p − m_q)·R mod p. A chain
+   M(qinv, d) = qinv·(m_p − m_q) mod p and FINSUB give h below p. A plain
+   product h·q on a chain of length L_b, and MODADD m_q + h·q mod N, give m.
+   MODADD is exact because h·q < N and m < N.
+7. Verification: without R2N, RDBL of N and the R² squarings lead the chain.
+   Then steps 4 to 6 of MODEXP with w = 2, base m and exponent e, all in the N
+   domain, the table in bank 0. FINSUB, and CMP with c. EQ releases m. A
+   mismatch raises ``det_verify`` and nothing is released.
+
+Per half, the products are P_h = (2 K_h − 1) + 2^w − 1 + (W_h − 1)(w + 1) + 1,
+plus m_h with that R² flag clear. Garner adds 2 K_g on p and one plain product
+of length L_b. Verification is P_v = 4 + 3(W_e − 1) + 1, plus m_N without R2N.
+The chains are C = K_p + K_q + K_g + 5, plus one per R² of p or q that is
+computed. The ALU operations other than RDBL are A_n = 18 + (K_p − 1) +
+(K_q − 1) + (K_g − 1), plus one FINSUB per R² of p or q that is computed.
+
+MULTIEXP
+--------
+
+Let v = min(w, 2) and W = ceil(max(n_X, n_Y) / v). The shorter exponent is
+padded with zero bits. The joint table holds A^i·B^j at entry i + 2^v j for i
+and j below 2^v, all 4^v entries in bank 0.
+
+1. Load N, A, B, X and Y (X in bank 0 EXP, Y in bank 1 EXP) and R² with R2N.
+2. Checks: CHECK N, CHECK X, CHECK Y, CMP A < N, CMP B < N, NPRIME.
+3. R² as in MODEXP.
+4. Table: T0 = M(R², 1), then A·R and B·R from R² and the bases. With v = 2,
+   A²R, A³R, B²R and B³R, and the nine mixed entries M(T[i], T[2^v j]).
+5. Exponent: per window one X window and one Y window, both read at the same
+   bit position, v squarings and one multiply by T[x_j + 2^v y_j].
+6. Conversion, FINSUB and result store as in MODEXP.
+
+P = 4^v + (W − 1)(v + 1) + 1, plus m without R2N.
+
+FOLD
+----
+
+With the FOLD flag there is no Montgomery domain. Every product is a one-product
+chain of length L that writes its plain result (2 L words) to bank 1 at 0x680,
+which spans TMP0 and TMP1, and is followed by a FOLD into the value's place.
+FPREP writes c and k to bank 0 at 0x422 and 0x423 once, after the checks, and
+its FOLDOK flag gives check 8. Table entry 0 is 1 (the plain product of ONE and ONE, folded),
+entry 1 is the base, and the exponent runs as in MODEXP
+without conversion. The result gets one FINSUB. P is that of the same job
+without FOLD less the R² and conversion products, and every product adds one
+chain and one FOLD. CRT with FOLD is rejected by check 1.
+
 Watchdog bound
 --------------
 
 The sequencer gives the fault manager this bound at the job's start. It counts
-every product as if each of its L rows shared the array with a 65-word row of
-the other slot, serialised on one element:
+every product as if each of its rows shared the array with a 65-word row of the
+other slot, serialised on one element:
 
-  bound = P·L·(L + 73) + A_n·8(L + 8) + D_n·8(L + 8) + 512 + 4 W_io + 4096
+  bound = Σ P_L·L·(L + 73) + (A_n + D_n)·8(L_N + 8) + 512 C + 4 W_io + 4096
 
-where A_n is the number of ALU operations other than RDBL (five for MODEXP and
-MODMUL: the two CHECK or CMP of the operands, CMP A, NPRIME and FINSUB),
-D_n = arg + 1 of the RDBL (0 with R² supplied) and W_io the words loaded plus
-the s words of the result. The fault manager
-adds WD_ALLOW for every AXI burst of the job. The count runs only while the
-context has work outstanding and is not waiting for a slot or ALU grant.
+The sum runs over the product lengths of the job, P_L being the products of
+length L (for CRT, L_p, L_q, L_N and one plain product of length L_b). A_n is
+the number of ALU operations other than RDBL (five for MODEXP and MODMUL: the
+two CHECK or CMP of the operands, CMP A, NPRIME and FINSUB), D_n the sum of
+arg + 1 over the job's RDBL operations, C the number of chains (one for MODEXP
+and MODMUL) and W_io the words loaded plus the s words of the result. The two
+halves of a CRT job are counted as if they ran one after the other. The fault
+manager adds WD_ALLOW for every AXI burst of the job. The count runs only while
+the context has work outstanding and none of its chains waits for a slot, and it
+stops while it waits for an ALU grant.
 
 Budgets
 =======
