@@ -1,4 +1,4 @@
-// Job program engine of one context: checks, loads, chain issue, result store and drain.
+// Job program engine of one context: checks, loads, chain engines, result store and drain.
 `include "ozp_defs.vh"
 
 module ozp_exp_ctx #(
@@ -49,6 +49,7 @@ module ozp_exp_ctx #(
     output reg  [    `OZP_LEN_W-1:0] alu_len,
     output reg  [`OZP_ALU_ARG_W-1:0] alu_arg,
     output reg  [  `OZP_SADDR_W-1:0] alu_x,
+    output reg  [  `OZP_SADDR_W-1:0] alu_y,
     output reg  [  `OZP_SADDR_W-1:0] alu_m,
     output reg  [  `OZP_SADDR_W-1:0] alu_dst,
     input  wire                      alu_taken,
@@ -56,24 +57,25 @@ module ozp_exp_ctx #(
     input  wire                      alu_rsp,
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
 
-    // ARRAY SLOT
-    output wire                     slot_req,
-    input  wire                     slot_grant,
-    input  wire                     slot_grant_id,
-    input  wire [`OZP_NUM_SLOT-1:0] slot_idle,
-    output wire                     cmd_req,
-    output wire [  `OZP_ACMD_W-1:0] cmd_data,
-    input  wire                     cmd_taken,
-    input  wire                     chain_done,
-    output wire                     flush_req,
-    input  wire                     flush_taken,
+    // ARRAY SLOTS, ONE PER CHAIN ENGINE
+    output wire [                1:0] slot_req,
+    input  wire [                1:0] slot_grant,
+    input  wire                       slot_grant_id,
+    input  wire [  `OZP_NUM_SLOT-1:0] slot_idle,
+    output wire [                1:0] cmd_req,
+    output wire [2*`OZP_ACMD_W-1:0] cmd_data,
+    input  wire [                1:0] cmd_taken,
+    input  wire [                1:0] chain_done,
+    output wire [                1:0] flush_req,
+    input  wire [                1:0] flush_taken,
 
-    // EXPONENT WINDOWS
-    output wire                    win_req,
-    output wire [       POS_W-1:0] win_pos,
-    input  wire                    win_taken,
-    input  wire                    win_rsp,
-    input  wire [`OZP_MAX_WIN-1:0] win_bits,
+    // EXPONENT WINDOWS, ONE PER CHAIN ENGINE
+    output wire [                    1:0] win_req,
+    output wire [            2*POS_W-1:0] win_pos,
+    output wire [2*(`OZP_BANK_AW+1)-1:0] win_base,
+    input  wire [                    1:0] win_taken,
+    input  wire [                    1:0] win_rsp,
+    input  wire [       `OZP_MAX_WIN-1:0] win_bits,
 
     // FAULT MANAGER
     input  wire       fm_stop,
@@ -81,11 +83,13 @@ module ozp_exp_ctx #(
     input  wire [7:0] fm_end_status,
     output wire       seq_drained,
     output wire       rel_req,
-    input  wire       rel_grant
+    input  wire       rel_grant,
+    output wire       det_verify
 );
 
   localparam LW = `OZP_LEN_W;
   localparam SW = `OZP_SADDR_W;
+  localparam AW = `OZP_BANK_AW + 1;
 
   // JOB STATES
   localparam S_IDLE = 5'd0;
@@ -100,7 +104,6 @@ module ozp_exp_ctx #(
   localparam S_RDBL = 5'd9;
   localparam S_SLOT = 5'd10;
   localparam S_CHAIN = 5'd11;
-  localparam S_CHAIN_WAIT = 5'd12;
   localparam S_FINSUB = 5'd13;
   localparam S_RELEASE = 5'd14;
   localparam S_STORE = 5'd15;
@@ -108,6 +111,12 @@ module ozp_exp_ctx #(
   localparam S_DONE = 5'd17;
   localparam S_STOP = 5'd18;
   localparam S_DRAINED = 5'd19;
+  localparam S_CRT = 5'd20;
+
+  // CHAIN KINDS
+  localparam [2:0] K_MODEXP = 3'd0;
+  localparam [2:0] K_MODMUL = 3'd1;
+  localparam [2:0] K_HALF = 3'd2;
 
   // STORE ADDRESSES
   localparam [SW-1:0] A_MOD = {CTX, 1'b0, `OZP_RG_MOD};
@@ -119,6 +128,20 @@ module ozp_exp_ctx #(
   localparam [SW-1:0] A_TMP0 = {CTX, 1'b0, `OZP_RG_TMP0};
   localparam [SW-1:0] A_TMP1 = {CTX, 1'b0, `OZP_RG_TMP1};
   localparam [SW-1:0] A_TMP2 = {CTX, 1'b0, `OZP_RG_TMP2};
+
+  // CRT operand places, as in the region map
+  localparam [SW-1:0] A_P = {CTX, 1'b0, `OZP_RG_MOD};
+  localparam [SW-1:0] A_Q = {CTX, 1'b1, `OZP_RG_MOD};
+  localparam [SW-1:0] A_DP = {CTX, 1'b0, `OZP_RG_EXP};
+  localparam [SW-1:0] A_DQ = {CTX, 1'b1, `OZP_RG_EXP};
+  localparam [SW-1:0] A_R2P = {CTX, 1'b0, `OZP_RG_RSQ};
+  localparam [SW-1:0] A_R2Q = {CTX, 1'b1, `OZP_RG_RSQ};
+  localparam [SW-1:0] A_N = {CTX, 1'b0, `OZP_RG_BASE};
+  localparam [SW-1:0] A_E = {CTX, 1'b1, `OZP_RG_BASE};
+  localparam [SW-1:0] A_C = {CTX, 1'b0, `OZP_RG_TMP0};
+  localparam [SW-1:0] A_R2N = {CTX, 1'b1, `OZP_RG_TMP0};
+  localparam [SW-1:0] A_M = {CTX, 1'b1, `OZP_RG_TMP1};
+  localparam [SW-1:0] A_QINV = {CTX, 1'b0, `OZP_RG_TMP2};
 
   reg [4:0] state_reg;
   reg [7:0] status_reg;
@@ -139,63 +162,134 @@ module ozp_exp_ctx #(
   reg [`OZP_AXI_AW-1:0] ptr_a_reg;
   reg [`OZP_AXI_AW-1:0] ptr_b_reg;
   reg [`OZP_AXI_AW-1:0] ptr_x_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_y_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_p_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_q_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_qinv_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_e_reg;
   reg [`OZP_AXI_AW-1:0] ptr_r2n_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_r2p_reg;
+  reg [`OZP_AXI_AW-1:0] ptr_r2q_reg;
 
   // job parameters
   reg run_reg;
   reg modexp_reg;
+  reg crt_reg;
   reg r2n_reg;
+  reg r2p_reg;
+  reg r2q_reg;
   reg [`OZP_WIN_W-1:0] window_reg;
   reg [LW-1:0] words_reg;  // s
   reg [LW-1:0] len_reg;  // L = s + 1
-  reg [`OZP_BITS_W-1:0] x_len_reg;  // X_BITS
+  reg [LW-1:0] p_len_reg;
+  reg [LW-1:0] q_len_reg;
+  reg [`OZP_BITS_W-1:0] x_len_reg;  // X_BITS, or 64 P_WORDS for CRT
   reg [LW-1:0] x_words_reg;
   reg [9:0] x_bytes_reg;
+  reg [`OZP_BITS_W-1:0] e_len_reg;
+  reg [LW-1:0] e_words_reg;
+  reg [9:0] e_bytes_reg;
   reg [3:0] squares_reg;  // m = 6 + v
   reg [LW-1:0] odd_part_reg;  // t
+  reg [3:0] p_squares_reg;
+  reg [LW-1:0] p_odd_reg;
+  reg [3:0] q_squares_reg;
+  reg [LW-1:0] q_odd_reg;
 
   // outstanding work
-  reg [2:0] ld_count_reg;
+  reg [3:0] ld_count_reg;
   reg ld_err_reg;
-  reg [1:0] ld_index_reg;
+  reg [3:0] ld_index_reg;
   reg st_out_reg;
   reg alu_sent_reg;
   reg alu_wait_reg;  // taken, not yet accepted by the ALU
-  reg [1:0] alu_index_reg;
+  reg [2:0] alu_index_reg;
   reg n_size_bad_reg;
   reg n_even_reg;
   reg x_zero_reg;
   reg base_bad_reg;
-  reg slot_own_reg;
-  reg slot_id_reg;
-  reg flushed_reg;
-  reg slot_clear_reg;
-  reg chain_end_reg;
+  reg verify_fail_reg;
 
   reg [7:0] check_status;
   reg run_check;
   reg size_bad;
   reg opcode_bad;
   reg window_bad;
-  reg [2:0] trailing;
-  reg [LW-1:0] odd_part;
+  reg ld_enable;
+  reg ld_last;
+  reg check_last;
+  reg check_exponent;
 
+  wire eval_ok;
   wire bound_done;
   wire [31:0] bound_value;
-  wire program_end;
-  wire win_busy;
   wire [POS_W-1:0] top_index;
   wire [POS_W-1:0] top_pos;
+  wire [POS_W-1:0] top_index_q;
+  wire [POS_W-1:0] top_pos_q;
+  wire [POS_W-1:0] top_index_e;
+  wire [POS_W-1:0] top_pos_e;
+  wire [6:0] chunks_p;
+  wire [6:0] chunks_q;
+  wire [6:0] chunks_g;
   wire alu_state;
   wire running;
   wire drain_clear;
+  wire [1:0] eng_go;
+  wire [1:0] eng_busy;
+  wire [1:0] eng_slot_wait;
+  wire [1:0] eng_drained;
+  wire [2:0] trailing_n;
+  wire [2:0] trailing_p;
+  wire [2:0] trailing_q;
+  wire [LW-1:0] len_n_field;
+  wire [LW-1:0] len_p_field;
+  wire [LW-1:0] len_q_field;
 
-  // The tag goes back through the ring manager, and the other pointers belong
-  // to CRT and MULTIEXP.
-  wire unused_desc = ^{job_desc[`OZP_D_TAG], job_desc[`OZP_D_PTR_Y], job_desc[`OZP_D_PTR_P],
-                       job_desc[`OZP_D_PTR_Q], job_desc[`OZP_D_PTR_QINV], job_desc[`OZP_D_PTR_E],
-                       job_desc[`OZP_D_PTR_R2P], job_desc[`OZP_D_PTR_R2Q],
-                       alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_LT+1]};
+  // CRT program outputs
+  wire crt_done;
+  wire crt_verified;
+  wire crt_alu_req;
+  wire [`OZP_ALU_OP_W-1:0] crt_alu_op;
+  wire [LW-1:0] crt_alu_len;
+  wire [`OZP_ALU_ARG_W-1:0] crt_alu_arg;
+  wire [AW-1:0] crt_alu_x;
+  wire [AW-1:0] crt_alu_y;
+  wire [AW-1:0] crt_alu_m;
+  wire [AW-1:0] crt_alu_dst;
+  wire [1:0] crt_eng_go;
+  wire [2:0] crt_kind;
+  wire crt_r2n;
+  wire [`OZP_WIN_W-1:0] crt_window;
+  wire [LW-1:0] crt_len;
+  wire [3:0] crt_squares;
+  wire [`OZP_BITS_W-1:0] crt_x_bits;
+  wire [POS_W-1:0] crt_top_index;
+  wire [POS_W-1:0] crt_top_pos;
+  wire [AW-1:0] crt_mod;
+  wire [AW-1:0] crt_np;
+  wire [AW-1:0] crt_seed;
+  wire [AW-1:0] crt_rsq;
+  wire [AW-1:0] crt_base;
+  wire [AW-1:0] crt_conv;
+  wire crt_conv_keep;
+  wire crt_table_bank;
+  wire [AW-1:0] crt_exp;
+  wire [AW-1:0] crt_a0;
+  wire [AW-1:0] crt_b0;
+  wire [AW-1:0] crt_d0;
+  wire [AW-1:0] crt_a1;
+  wire [AW-1:0] crt_b1;
+  wire [AW-1:0] crt_d1;
+  wire crt_two;
+  wire crt_plain;
+  wire [`OZP_BITS_W-1:0] crt_q_x_bits;
+  wire [POS_W-1:0] crt_q_top_index;
+  wire [POS_W-1:0] crt_q_top_pos;
+
+  // The tag goes back through the ring manager, and B, Y and the FOLD flag
+  // belong to programs that are not built.
+  wire unused_desc = ^{job_desc[`OZP_D_TAG], y_bits_reg, alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1]};
 
   // DESCRIPTOR CHECKS 1 AND 2
   always @(*) begin
@@ -225,14 +319,13 @@ module ozp_exp_ctx #(
       end
     endcase
 
-    // CRT, MULTIEXP and FOLD pass checks 1 and 2 but have no program yet
+    // MULTIEXP and FOLD pass checks 1 and 2 but have no program yet
     run_check = 1'b0;
     if (opcode_bad) begin
       check_status = `OZP_ST_BAD_OPCODE;
     end else if (window_bad || size_bad) begin
       check_status = `OZP_ST_BAD_SIZE;
-    end else if (((opcode_reg != `OZP_OP_MODEXP) && (opcode_reg != `OZP_OP_MODMUL)) ||
-                 flags_reg[`OZP_FLAG_FOLD]) begin
+    end else if ((opcode_reg == `OZP_OP_MULTIEXP) || flags_reg[`OZP_FLAG_FOLD]) begin
       check_status = `OZP_ST_BAD_OPCODE;
     end else begin
       check_status = `OZP_ST_OK;
@@ -240,173 +333,483 @@ module ozp_exp_ctx #(
     end
   end
 
-  // L = t 2^v with t odd
-  always @(*) begin
-    casez (n_words_reg[LW-1:0] + 1'b1)
-      7'b??????1: trailing = 3'd0;
-      7'b?????10: trailing = 3'd1;
-      7'b????100: trailing = 3'd2;
-      7'b???1000: trailing = 3'd3;
-      7'b??10000: trailing = 3'd4;
-      7'b?100000: trailing = 3'd5;
-      default: trailing = 3'd6;
-    endcase
-    odd_part = (n_words_reg[LW-1:0] + 1'b1) >> trailing;
-  end
+  // L = t 2^v with t odd, for N, p and q
+  assign len_n_field = n_words_reg[LW-1:0] + 1'b1;
+  assign len_p_field = p_words_reg[LW-1:0] + 1'b1;
+  assign len_q_field = q_words_reg[LW-1:0] + 1'b1;
+  assign trailing_n  = trailing_zeros(len_n_field);
+  assign trailing_p  = trailing_zeros(len_p_field);
+  assign trailing_q  = trailing_zeros(len_q_field);
+
+  function [2:0] trailing_zeros;
+    input [LW-1:0] value;
+    begin
+      casez (value)
+        7'b??????1: trailing_zeros = 3'd0;
+        7'b?????10: trailing_zeros = 3'd1;
+        7'b????100: trailing_zeros = 3'd2;
+        7'b???1000: trailing_zeros = 3'd3;
+        7'b??10000: trailing_zeros = 3'd4;
+        7'b?100000: trailing_zeros = 3'd5;
+        default: trailing_zeros = 3'd6;
+      endcase
+    end
+  endfunction
 
   // WATCHDOG BOUND
   ozp_exp_bound #(
       .BOUND_W(32),
       .POS_W  (POS_W)
   ) u_bound (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (state_reg == S_PREP),
-      .run      (run_reg),
-      .modexp   (modexp_reg),
-      .r2n      (r2n_reg),
-      .window   (window_reg),
-      .x_bits   (x_len_reg),
-      .words    (words_reg),
-      .squares  (squares_reg),
-      .odd_part (odd_part_reg),
-      .done     (bound_done),
-      .bound    (bound_value),
-      .top_index(top_index),
-      .top_pos  (top_pos)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (state_reg == S_PREP),
+      .run        (run_reg),
+      .modexp     (modexp_reg),
+      .crt        (crt_reg),
+      .r2n        (r2n_reg),
+      .r2p        (r2p_reg),
+      .r2q        (r2q_reg),
+      .window     (window_reg),
+      .x_bits     (x_len_reg),
+      .e_bits     (e_len_reg),
+      .words      (words_reg),
+      .p_words    (p_len_reg - 1'b1),
+      .q_words    (q_len_reg - 1'b1),
+      .squares_n  (squares_reg),
+      .squares_p  (p_squares_reg),
+      .squares_q  (q_squares_reg),
+      .odd_n      (odd_part_reg),
+      .odd_p      (p_odd_reg),
+      .odd_q      (q_odd_reg),
+      .done       (bound_done),
+      .bound      (bound_value),
+      .top_index  (top_index),
+      .top_pos    (top_pos),
+      .top_index_q(top_index_q),
+      .top_pos_q  (top_pos_q),
+      .top_index_e(top_index_e),
+      .top_pos_e  (top_pos_e),
+      .chunks_p   (chunks_p),
+      .chunks_q   (chunks_q),
+      .chunks_g   (chunks_g)
   );
 
   // LOAD REQUESTS
   always @(*) begin
-    ld_haddr = ptr_n_reg;
-    ld_bytes = {words_reg, 3'd0};
-    ld_dst   = A_MOD;
-    ld_words = len_reg;
-    case (ld_index_reg)
-      2'd1: begin
-        ld_haddr = ptr_a_reg;
-        ld_dst   = A_BASE_A;
-      end
-      2'd2: begin
-        if (modexp_reg) begin
-          ld_haddr = ptr_x_reg;
-          ld_bytes = x_bytes_reg;
-          ld_dst   = A_EXP;
-          ld_words = x_words_reg;
-        end else begin
-          ld_haddr = ptr_b_reg;
-          ld_dst   = A_BASE_B;
+    ld_haddr  = ptr_n_reg;
+    ld_bytes  = {words_reg, 3'd0};
+    ld_dst    = A_MOD;
+    ld_words  = len_reg;
+    ld_enable = 1'b1;
+    if (crt_reg) begin
+      case (ld_index_reg)
+        4'd0: begin
+          ld_haddr = ptr_p_reg;
+          ld_bytes = {p_len_reg - 1'b1, 3'd0};
+          ld_dst   = A_P;
+          ld_words = p_len_reg;
         end
-      end
-      2'd3: begin
-        ld_haddr = ptr_r2n_reg;
-        ld_dst   = A_RSQ;
-      end
-      default: begin
-        ld_haddr = ptr_n_reg;
-      end
-    endcase
+        4'd1: begin
+          ld_haddr = ptr_q_reg;
+          ld_bytes = {q_len_reg - 1'b1, 3'd0};
+          ld_dst   = A_Q;
+          ld_words = q_len_reg;
+        end
+        4'd2: begin
+          ld_haddr = ptr_x_reg;
+          ld_bytes = {p_len_reg - 1'b1, 3'd0};
+          ld_dst   = A_DP;
+          ld_words = p_len_reg - 1'b1;
+        end
+        4'd3: begin
+          ld_haddr = ptr_y_reg;
+          ld_bytes = {q_len_reg - 1'b1, 3'd0};
+          ld_dst   = A_DQ;
+          ld_words = q_len_reg - 1'b1;
+        end
+        4'd4: begin
+          ld_haddr = ptr_qinv_reg;
+          ld_bytes = {p_len_reg - 1'b1, 3'd0};
+          ld_dst   = A_QINV;
+          ld_words = p_len_reg;
+        end
+        4'd5: begin
+          ld_haddr = ptr_n_reg;
+          ld_dst   = A_N;
+        end
+        4'd6: begin
+          ld_haddr = ptr_a_reg;
+          ld_dst   = A_C;
+        end
+        4'd7: begin
+          ld_haddr = ptr_e_reg;
+          ld_bytes = e_bytes_reg;
+          ld_dst   = A_E;
+          ld_words = e_words_reg;
+        end
+        4'd8: begin
+          ld_haddr  = ptr_r2p_reg;
+          ld_bytes  = {p_len_reg - 1'b1, 3'd0};
+          ld_dst    = A_R2P;
+          ld_words  = p_len_reg;
+          ld_enable = r2p_reg;
+        end
+        4'd9: begin
+          ld_haddr  = ptr_r2q_reg;
+          ld_bytes  = {q_len_reg - 1'b1, 3'd0};
+          ld_dst    = A_R2Q;
+          ld_words  = q_len_reg;
+          ld_enable = r2q_reg;
+        end
+        default: begin
+          ld_haddr  = ptr_r2n_reg;
+          ld_dst    = A_R2N;
+          ld_enable = r2n_reg;
+        end
+      endcase
+      ld_last = (ld_index_reg == 4'd10);
+    end else begin
+      case (ld_index_reg)
+        4'd1: begin
+          ld_haddr = ptr_a_reg;
+          ld_dst   = A_BASE_A;
+        end
+        4'd2: begin
+          if (modexp_reg) begin
+            ld_haddr = ptr_x_reg;
+            ld_bytes = x_bytes_reg;
+            ld_dst   = A_EXP;
+            ld_words = x_words_reg;
+          end else begin
+            ld_haddr = ptr_b_reg;
+            ld_dst   = A_BASE_B;
+          end
+        end
+        4'd3: begin
+          ld_haddr  = ptr_r2n_reg;
+          ld_dst    = A_RSQ;
+          ld_enable = r2n_reg;
+        end
+        default: begin
+          ld_haddr = ptr_n_reg;
+        end
+      endcase
+      ld_last = (ld_index_reg == 4'd3);
+    end
   end
 
-  assign ld_req = (state_reg == S_LOAD) & ~fm_stop;
+  assign ld_req = (state_reg == S_LOAD) & ld_enable & ~fm_stop;
 
   // ALU REQUESTS
   always @(*) begin
-    alu_op  = `OZP_ALU_CHECK;
-    alu_len = len_reg;
-    alu_arg = {`OZP_ALU_ARG_W{1'b0}};
-    alu_x   = A_MOD;
-    alu_m   = A_MOD;
-    alu_dst = A_TMP0;
-    case (state_reg)
-      S_RDBL: begin
-        alu_op  = `OZP_ALU_RDBL;
-        alu_arg = 8'd128 + {1'b0, odd_part_reg};
-      end
-      S_FINSUB: begin
-        alu_op  = `OZP_ALU_FINSUB;
-        alu_x   = A_TMP1;
-        alu_dst = A_TMP2;
-      end
-      default: begin
-        case (alu_index_reg)
-          2'd0: begin
-            alu_len = words_reg;
-          end
-          2'd1: begin
-            if (modexp_reg) begin
-              alu_len = x_words_reg;
-              alu_arg = {2'd0, x_len_reg[5:0]};
-              alu_x   = A_EXP;
-            end else begin
-              alu_op = `OZP_ALU_CMP;
-              alu_x  = A_BASE_B;
-            end
-          end
-          2'd2: begin
+    alu_op     = `OZP_ALU_CHECK;
+    alu_len    = len_reg;
+    alu_arg    = {`OZP_ALU_ARG_W{1'b0}};
+    alu_x      = A_MOD;
+    alu_y      = A_MOD;
+    alu_m      = A_MOD;
+    alu_dst    = A_TMP0;
+    check_last = 1'b0;
+    check_exponent = 1'b0;
+    if (state_reg == S_CRT) begin
+      alu_op  = crt_alu_op;
+      alu_len = crt_alu_len;
+      alu_arg = crt_alu_arg;
+      alu_x   = {CTX, crt_alu_x};
+      alu_y   = {CTX, crt_alu_y};
+      alu_m   = {CTX, crt_alu_m};
+      alu_dst = {CTX, crt_alu_dst};
+    end else if (state_reg == S_RDBL) begin
+      alu_op  = `OZP_ALU_RDBL;
+      alu_arg = 8'd128 + {1'b0, odd_part_reg};
+    end else if (state_reg == S_FINSUB) begin
+      alu_op  = `OZP_ALU_FINSUB;
+      alu_x   = A_TMP1;
+      alu_dst = A_TMP2;
+    end else if (crt_reg) begin
+      // N, p and q, then dp, dq and e, then c < N
+      check_last = (alu_index_reg == 3'd6);
+      case (alu_index_reg)
+        3'd0: begin
+          alu_len = words_reg;
+          alu_x   = A_N;
+        end
+        3'd1: begin
+          alu_len = p_len_reg - 1'b1;
+          alu_x   = A_P;
+        end
+        3'd2: begin
+          alu_len = q_len_reg - 1'b1;
+          alu_x   = A_Q;
+        end
+        3'd3: begin
+          alu_len        = p_len_reg - 1'b1;
+          alu_x          = A_DP;
+          check_exponent = 1'b1;
+        end
+        3'd4: begin
+          alu_len        = q_len_reg - 1'b1;
+          alu_x          = A_DQ;
+          check_exponent = 1'b1;
+        end
+        3'd5: begin
+          alu_len        = e_words_reg;
+          alu_arg        = {2'd0, e_len_reg[5:0]};
+          alu_x          = A_E;
+          check_exponent = 1'b1;
+        end
+        default: begin
+          alu_op = `OZP_ALU_CMP;
+          alu_x  = A_C;
+          alu_m  = A_N;
+        end
+      endcase
+    end else begin
+      check_last = (alu_index_reg == 3'd3);
+      case (alu_index_reg)
+        3'd0: begin
+          alu_len = words_reg;
+        end
+        3'd1: begin
+          if (modexp_reg) begin
+            alu_len        = x_words_reg;
+            alu_arg        = {2'd0, x_len_reg[5:0]};
+            alu_x          = A_EXP;
+            check_exponent = 1'b1;
+          end else begin
             alu_op = `OZP_ALU_CMP;
-            alu_x  = A_BASE_A;
+            alu_x  = A_BASE_B;
           end
-          default: begin
-            alu_op  = `OZP_ALU_NPRIME;
-            alu_dst = A_NPRIME;
-          end
-        endcase
-      end
-    endcase
+        end
+        3'd2: begin
+          alu_op = `OZP_ALU_CMP;
+          alu_x  = A_BASE_A;
+        end
+        default: begin
+          alu_op  = `OZP_ALU_NPRIME;
+          alu_dst = A_NPRIME;
+        end
+      endcase
+    end
   end
 
   assign alu_state = (state_reg == S_CHECK) | (state_reg == S_RDBL) | (state_reg == S_FINSUB);
-  assign alu_req = alu_state & ~alu_sent_reg & ~fm_stop;
+  assign alu_req = ((alu_state & ~alu_sent_reg) | ((state_reg == S_CRT) & crt_alu_req)) &
+      ~fm_stop;
 
   // RESULT STORE
   assign st_req = (state_reg == S_STORE) & ~st_out_reg & ~fm_stop;
-  assign st_src = A_TMP2;
+  assign st_src = crt_reg ? A_M : A_TMP2;
   assign st_words = words_reg;
   assign st_haddr = ptr_result_reg;
   assign st_bytes = {words_reg, 3'd0};
   assign rel_req = (state_reg == S_RELEASE) & ~fm_stop;
+  assign det_verify = verify_fail_reg;
 
-  // CHAIN PROGRAM
-  ozp_exp_prog #(
-      .CTX  (CTX),
+  // CRT PROGRAM
+  ozp_exp_crt #(
       .POS_W(POS_W)
-  ) u_prog (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (slot_req & slot_grant),
-      .active     (state_reg == S_CHAIN),
-      .stop       (fm_stop),
-      .modexp     (modexp_reg),
-      .r2n        (r2n_reg),
-      .window     (window_reg),
-      .len        (len_reg),
-      .squares    (squares_reg),
-      .x_bits     (x_len_reg),
-      .top_index  (top_index),
-      .top_pos    (top_pos),
-      .cmd_req    (cmd_req),
-      .cmd_data   (cmd_data),
-      .cmd_taken  (cmd_taken),
-      .program_end(program_end),
-      .win_req    (win_req),
-      .win_pos    (win_pos),
-      .win_taken  (win_taken),
-      .win_rsp    (win_rsp),
-      .win_bits   (win_bits),
-      .win_busy   (win_busy)
+  ) u_crt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .go           (state_reg == S_EVAL && crt_reg && eval_ok),
+      .stop         (fm_stop),
+      .done         (crt_done),
+      .verified     (crt_verified),
+      .r2n          (r2n_reg),
+      .r2p          (r2p_reg),
+      .r2q          (r2q_reg),
+      .window       (window_reg),
+      .len_n        (len_reg),
+      .len_p        (p_len_reg),
+      .len_q        (q_len_reg),
+      .squares_n    (squares_reg),
+      .squares_p    (p_squares_reg),
+      .squares_q    (q_squares_reg),
+      .odd_n        (odd_part_reg),
+      .odd_p        (p_odd_reg),
+      .odd_q        (q_odd_reg),
+      .chunks_p     (chunks_p),
+      .chunks_q     (chunks_q),
+      .chunks_g     (chunks_g),
+      .e_bits       (e_len_reg),
+      .top_index_p  (top_index),
+      .top_pos_p    (top_pos),
+      .top_index_q  (top_index_q),
+      .top_pos_q    (top_pos_q),
+      .top_index_e  (top_index_e),
+      .top_pos_e    (top_pos_e),
+      .alu_req      (crt_alu_req),
+      .alu_op       (crt_alu_op),
+      .alu_len      (crt_alu_len),
+      .alu_arg      (crt_alu_arg),
+      .alu_x        (crt_alu_x),
+      .alu_y        (crt_alu_y),
+      .alu_m        (crt_alu_m),
+      .alu_dst      (crt_alu_dst),
+      .alu_taken    (alu_taken),
+      .alu_rsp      (alu_rsp),
+      .alu_rsp_flags(alu_rsp_flags),
+      .eng_go       (crt_eng_go),
+      .eng_busy     (eng_busy),
+      .kind         (crt_kind),
+      .r2n_chain    (crt_r2n),
+      .chain_window (crt_window),
+      .len          (crt_len),
+      .squares      (crt_squares),
+      .x_bits       (crt_x_bits),
+      .top_index    (crt_top_index),
+      .top_pos      (crt_top_pos),
+      .mod_addr     (crt_mod),
+      .np_addr      (crt_np),
+      .seed_addr    (crt_seed),
+      .rsq_addr     (crt_rsq),
+      .base_addr    (crt_base),
+      .conv_addr    (crt_conv),
+      .conv_keep    (crt_conv_keep),
+      .table_bank   (crt_table_bank),
+      .exp_addr     (crt_exp),
+      .prod_a0      (crt_a0),
+      .prod_b0      (crt_b0),
+      .prod_d0      (crt_d0),
+      .prod_a1      (crt_a1),
+      .prod_b1      (crt_b1),
+      .prod_d1      (crt_d1),
+      .prod_two     (crt_two),
+      .prod_plain   (crt_plain),
+      .q_x_bits     (crt_q_x_bits),
+      .q_top_index  (crt_q_top_index),
+      .q_top_pos    (crt_q_top_pos)
   );
 
-  // SLOT AND DRAIN
-  assign slot_req = (state_reg == S_SLOT) & ~fm_stop;
-  assign flush_req = (state_reg == S_STOP) & slot_own_reg;
-  assign drain_clear = (ld_count_reg == 3'd0) & ~st_out_reg & ~alu_sent_reg &
-      ~win_busy & ~dma_busy & ~slot_own_reg &
-      (~flushed_reg | slot_clear_reg | slot_idle[slot_id_reg]);
+  // CHAIN ENGINES
+  // The first engine runs MODEXP and MODMUL and every CRT chain but the q
+  // exponent chain, which the second engine runs at the same time as the p one.
+  assign eng_go = crt_reg ? crt_eng_go : {1'b0, (state_reg == S_SLOT) & ~fm_stop};
+
+  ozp_exp_engine #(
+      .CTX  (CTX),
+      .POS_W(POS_W)
+  ) u_engine0 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .go           (eng_go[0]),
+      .stop         (fm_stop),
+      .busy         (eng_busy[0]),
+      .slot_wait    (eng_slot_wait[0]),
+      .drained      (eng_drained[0]),
+      .kind         (crt_reg ? crt_kind : (modexp_reg ? K_MODEXP : K_MODMUL)),
+      .r2n          (crt_reg ? crt_r2n : r2n_reg),
+      .window       (crt_reg ? crt_window : window_reg),
+      .len          (crt_reg ? crt_len : len_reg),
+      .squares      (crt_reg ? crt_squares : squares_reg),
+      .x_bits       (crt_reg ? crt_x_bits : x_len_reg),
+      .top_index    (crt_reg ? crt_top_index : top_index),
+      .top_pos      (crt_reg ? crt_top_pos : top_pos),
+      .mod_addr     (crt_reg ? crt_mod : A_MOD[AW-1:0]),
+      .np_addr      (crt_reg ? crt_np : A_NPRIME[AW-1:0]),
+      .seed_addr    (crt_reg ? crt_seed : A_TMP0[AW-1:0]),
+      .rsq_addr     (crt_reg ? crt_rsq : A_RSQ[AW-1:0]),
+      .base_addr    (crt_reg ? crt_base : A_BASE_A[AW-1:0]),
+      .base_b_addr  (A_BASE_B[AW-1:0]),
+      .conv_addr    (crt_reg ? crt_conv : A_TMP1[AW-1:0]),
+      .conv_keep    (crt_reg & crt_conv_keep),
+      .table_bank   (crt_reg & crt_table_bank),
+      .table_split  (~crt_reg),
+      .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
+      .prod_a0      (crt_a0),
+      .prod_b0      (crt_b0),
+      .prod_d0      (crt_d0),
+      .prod_a1      (crt_a1),
+      .prod_b1      (crt_b1),
+      .prod_d1      (crt_d1),
+      .prod_two     (crt_two),
+      .prod_plain   (crt_plain),
+      .slot_req     (slot_req[0]),
+      .slot_grant   (slot_grant[0]),
+      .slot_grant_id(slot_grant_id),
+      .slot_idle    (slot_idle),
+      .cmd_req      (cmd_req[0]),
+      .cmd_data     (cmd_data[0+:`OZP_ACMD_W]),
+      .cmd_taken    (cmd_taken[0]),
+      .chain_done   (chain_done[0]),
+      .flush_req    (flush_req[0]),
+      .flush_taken  (flush_taken[0]),
+      .win_req      (win_req[0]),
+      .win_pos      (win_pos[0+:POS_W]),
+      .win_base     (win_base[0+:AW]),
+      .win_taken    (win_taken[0]),
+      .win_rsp      (win_rsp[0]),
+      .win_bits     (win_bits)
+  );
+
+  ozp_exp_engine #(
+      .CTX  (CTX),
+      .POS_W(POS_W)
+  ) u_engine1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .go           (eng_go[1]),
+      .stop         (fm_stop),
+      .busy         (eng_busy[1]),
+      .slot_wait    (eng_slot_wait[1]),
+      .drained      (eng_drained[1]),
+      .kind         (K_HALF),
+      .r2n          (1'b1),
+      .window       (window_reg),
+      .len          (q_len_reg),
+      .squares      (q_squares_reg),
+      .x_bits       (crt_q_x_bits),
+      .top_index    (crt_q_top_index),
+      .top_pos      (crt_q_top_pos),
+      .mod_addr     (A_Q[AW-1:0]),
+      .np_addr      ({1'b1, `OZP_RG_NPRIME}),
+      .seed_addr    ({1'b1, `OZP_RG_TMP0}),
+      .rsq_addr     (A_R2Q[AW-1:0]),
+      .base_addr    ({1'b1, `OZP_RG_BASE}),
+      .base_b_addr  ({1'b1, `OZP_RG_BASE}),
+      .conv_addr    ({1'b1, 11'h440}),
+      .conv_keep    (1'b0),
+      .table_bank   (1'b1),
+      .table_split  (1'b0),
+      .exp_addr     (A_DQ[AW-1:0]),
+      .prod_a0      (A_Q[AW-1:0]),
+      .prod_b0      (A_Q[AW-1:0]),
+      .prod_d0      (A_Q[AW-1:0]),
+      .prod_a1      (A_Q[AW-1:0]),
+      .prod_b1      (A_Q[AW-1:0]),
+      .prod_d1      (A_Q[AW-1:0]),
+      .prod_two     (1'b0),
+      .prod_plain   (1'b0),
+      .slot_req     (slot_req[1]),
+      .slot_grant   (slot_grant[1]),
+      .slot_grant_id(slot_grant_id),
+      .slot_idle    (slot_idle),
+      .cmd_req      (cmd_req[1]),
+      .cmd_data     (cmd_data[`OZP_ACMD_W+:`OZP_ACMD_W]),
+      .cmd_taken    (cmd_taken[1]),
+      .chain_done   (chain_done[1]),
+      .flush_req    (flush_req[1]),
+      .flush_taken  (flush_taken[1]),
+      .win_req      (win_req[1]),
+      .win_pos      (win_pos[POS_W+:POS_W]),
+      .win_base     (win_base[AW+:AW]),
+      .win_taken    (win_taken[1]),
+      .win_rsp      (win_rsp[1]),
+      .win_bits     (win_bits)
+  );
+
+  // every argument check passed
+  assign eval_ok = ~n_size_bad_reg & ~n_even_reg & ~x_zero_reg & ~base_bad_reg;
+
+  // DRAIN
+  assign drain_clear = (ld_count_reg == 4'd0) & ~st_out_reg & ~alu_sent_reg & ~dma_busy &
+      (&eng_drained);
 
   // WATCHDOG AND STATUS OUTPUTS
-  assign running = (state_reg >= S_LOAD) && (state_reg <= S_HOLD);
-  assign wd_count_en = running & (state_reg != S_SLOT) & ~(alu_state & ~alu_sent_reg) &
+  assign running = ((state_reg >= S_LOAD) && (state_reg <= S_HOLD)) || (state_reg == S_CRT);
+  assign wd_count_en = running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) &
       ~alu_wait_reg & ~fm_stop;
   assign wd_req = (state_reg == S_WDOG) & ~fm_stop;
   assign wd_bound = bound_value;
@@ -421,8 +824,8 @@ module ozp_exp_ctx #(
     if (!rst_n) begin
       state_reg      <= S_IDLE;
       status_reg     <= `OZP_ST_OK;
-      ld_index_reg   <= 2'd0;
-      alu_index_reg  <= 2'd0;
+      ld_index_reg   <= 4'd0;
+      alu_index_reg  <= 3'd0;
       n_size_bad_reg <= 1'b0;
       n_even_reg     <= 1'b0;
       x_zero_reg     <= 1'b0;
@@ -448,21 +851,25 @@ module ozp_exp_ctx #(
         end
         S_WDOG: begin
           if (wd_taken) begin
-            ld_index_reg <= 2'd0;
+            ld_index_reg <= 4'd0;
             state_reg    <= run_reg ? S_LOAD : S_DONE;
           end
         end
         S_LOAD: begin
-          if (ld_taken) begin
+          if (ld_taken || !ld_enable) begin
             ld_index_reg <= ld_index_reg + 1'b1;
-            if (ld_index_reg == {1'b1, r2n_reg}) begin
+            if (ld_last) begin
               state_reg <= S_LOAD_WAIT;
             end
           end
         end
         S_LOAD_WAIT: begin
-          if ((ld_count_reg == 3'd0) && !ld_taken) begin
-            alu_index_reg <= 2'd0;
+          if ((ld_count_reg == 4'd0) && !ld_taken) begin
+            alu_index_reg  <= 3'd0;
+            n_size_bad_reg <= 1'b0;
+            n_even_reg     <= 1'b0;
+            x_zero_reg     <= 1'b0;
+            base_bad_reg   <= 1'b0;
             if (ld_err_reg) begin
               status_reg <= `OZP_ST_BUS_ERROR;
               state_reg  <= S_DONE;
@@ -474,22 +881,20 @@ module ozp_exp_ctx #(
         S_CHECK: begin
           if (alu_rsp) begin
             alu_index_reg <= alu_index_reg + 1'b1;
-            case (alu_index_reg)
-              2'd0: begin
-                n_size_bad_reg <= ~alu_rsp_flags[`OZP_AF_TOPNZ] | alu_rsp_flags[`OZP_AF_SMALL];
-                n_even_reg     <= ~alu_rsp_flags[`OZP_AF_ODD];
+            if (alu_op == `OZP_ALU_CHECK) begin
+              if (check_exponent) begin
+                x_zero_reg <= x_zero_reg | alu_rsp_flags[`OZP_AF_ZERO];
+              end else begin
+                n_size_bad_reg <= n_size_bad_reg | ~alu_rsp_flags[`OZP_AF_TOPNZ] |
+                    alu_rsp_flags[`OZP_AF_SMALL];
+                n_even_reg <= n_even_reg | ~alu_rsp_flags[`OZP_AF_ODD];
               end
-              2'd1: begin
-                x_zero_reg   <= modexp_reg & alu_rsp_flags[`OZP_AF_ZERO];
-                base_bad_reg <= ~modexp_reg & ~alu_rsp_flags[`OZP_AF_LT];
-              end
-              2'd2: begin
-                base_bad_reg <= base_bad_reg | ~alu_rsp_flags[`OZP_AF_LT];
-              end
-              default: begin
-                state_reg <= S_EVAL;
-              end
-            endcase
+            end else if (alu_op == `OZP_ALU_CMP) begin
+              base_bad_reg <= base_bad_reg | ~alu_rsp_flags[`OZP_AF_LT];
+            end
+            if (check_last) begin
+              state_reg <= S_EVAL;
+            end
           end
         end
         S_EVAL: begin
@@ -506,6 +911,8 @@ module ozp_exp_ctx #(
           end else if (base_bad_reg) begin
             status_reg <= `OZP_ST_BASE_RANGE;
             state_reg  <= S_DONE;
+          end else if (crt_reg) begin
+            state_reg <= S_CRT;
           end else begin
             state_reg <= r2n_reg ? S_SLOT : S_RDBL;
           end
@@ -516,18 +923,16 @@ module ozp_exp_ctx #(
           end
         end
         S_SLOT: begin
-          if (slot_grant) begin
-            state_reg <= S_CHAIN;
-          end
+          state_reg <= S_CHAIN;
         end
         S_CHAIN: begin
-          if (program_end) begin
-            state_reg <= S_CHAIN_WAIT;
+          if (!eng_busy[0]) begin
+            state_reg <= S_FINSUB;
           end
         end
-        S_CHAIN_WAIT: begin
-          if (chain_end_reg) begin
-            state_reg <= S_FINSUB;
+        S_CRT: begin
+          if (crt_done) begin
+            state_reg <= crt_verified ? S_RELEASE : S_HOLD;
           end
         end
         S_FINSUB: begin
@@ -587,6 +992,15 @@ module ozp_exp_ctx #(
     end
   end
 
+  // VERIFICATION MISMATCH
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verify_fail_reg <= 1'b0;
+    end else begin
+      verify_fail_reg <= (state_reg == S_CRT) & crt_done & ~crt_verified & ~fm_stop;
+    end
+  end
+
   // DESCRIPTOR CAPTURE
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -605,7 +1019,14 @@ module ozp_exp_ctx #(
       ptr_a_reg        <= {`OZP_AXI_AW{1'b0}};
       ptr_b_reg        <= {`OZP_AXI_AW{1'b0}};
       ptr_x_reg        <= {`OZP_AXI_AW{1'b0}};
+      ptr_y_reg        <= {`OZP_AXI_AW{1'b0}};
+      ptr_p_reg        <= {`OZP_AXI_AW{1'b0}};
+      ptr_q_reg        <= {`OZP_AXI_AW{1'b0}};
+      ptr_qinv_reg     <= {`OZP_AXI_AW{1'b0}};
+      ptr_e_reg        <= {`OZP_AXI_AW{1'b0}};
       ptr_r2n_reg      <= {`OZP_AXI_AW{1'b0}};
+      ptr_r2p_reg      <= {`OZP_AXI_AW{1'b0}};
+      ptr_r2q_reg      <= {`OZP_AXI_AW{1'b0}};
     end else if (job_start && (state_reg == S_IDLE)) begin
       opcode_reg <= job_desc[`OZP_D_OPCODE];
       flags_reg <= job_desc[`OZP_D_FLAGS];
@@ -623,45 +1044,82 @@ module ozp_exp_ctx #(
       ptr_a_reg <= job_desc[`OZP_D_PTR_A];
       ptr_b_reg <= job_desc[`OZP_D_PTR_B];
       ptr_x_reg <= job_desc[`OZP_D_PTR_X];
+      ptr_y_reg <= job_desc[`OZP_D_PTR_Y];
+      ptr_p_reg <= job_desc[`OZP_D_PTR_P];
+      ptr_q_reg <= job_desc[`OZP_D_PTR_Q];
+      ptr_qinv_reg <= job_desc[`OZP_D_PTR_QINV];
+      ptr_e_reg <= job_desc[`OZP_D_PTR_E];
       ptr_r2n_reg <= job_desc[`OZP_D_PTR_R2N];
+      ptr_r2p_reg <= job_desc[`OZP_D_PTR_R2P];
+      ptr_r2q_reg <= job_desc[`OZP_D_PTR_R2Q];
     end
   end
 
   // JOB PARAMETERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg      <= 1'b0;
-      modexp_reg   <= 1'b0;
-      r2n_reg      <= 1'b0;
-      window_reg   <= 3'd1;
-      words_reg    <= {LW{1'b0}};
-      len_reg      <= {LW{1'b0}};
-      x_len_reg    <= {`OZP_BITS_W{1'b0}};
-      x_words_reg  <= {LW{1'b0}};
-      x_bytes_reg  <= 10'd0;
-      squares_reg  <= 4'd0;
-      odd_part_reg <= {LW{1'b0}};
+      run_reg       <= 1'b0;
+      modexp_reg    <= 1'b0;
+      crt_reg       <= 1'b0;
+      r2n_reg       <= 1'b0;
+      r2p_reg       <= 1'b0;
+      r2q_reg       <= 1'b0;
+      window_reg    <= 3'd1;
+      words_reg     <= {LW{1'b0}};
+      len_reg       <= {LW{1'b0}};
+      p_len_reg     <= 7'd2;
+      q_len_reg     <= 7'd2;
+      x_len_reg     <= {`OZP_BITS_W{1'b0}};
+      x_words_reg   <= {LW{1'b0}};
+      x_bytes_reg   <= 10'd0;
+      e_len_reg     <= 13'd1;
+      e_words_reg   <= 7'd1;
+      e_bytes_reg   <= 10'd1;
+      squares_reg   <= 4'd0;
+      odd_part_reg  <= {LW{1'b0}};
+      p_squares_reg <= 4'd0;
+      p_odd_reg     <= {LW{1'b0}};
+      q_squares_reg <= 4'd0;
+      q_odd_reg     <= {LW{1'b0}};
     end else if (state_reg == S_DECODE) begin
       // sizes are clamped so that a rejected job still gives a small bound
       run_reg <= run_check;
       modexp_reg <= (opcode_reg == `OZP_OP_MODEXP);
+      crt_reg <= run_check && (opcode_reg == `OZP_OP_CRT);
       r2n_reg <= flags_reg[`OZP_FLAG_R2N];
+      r2p_reg <= flags_reg[`OZP_FLAG_R2P];
+      r2q_reg <= flags_reg[`OZP_FLAG_R2Q];
       window_reg <= window_bad ? 3'd1 : window_field_reg[`OZP_WIN_W-1:0];
       words_reg <= run_check ? n_words_reg[LW-1:0] : 7'd1;
-      len_reg <= run_check ? n_words_reg[LW-1:0] + 1'b1 : 7'd2;
-      x_len_reg    <= (run_check && (opcode_reg == `OZP_OP_MODEXP)) ?
-          x_bits_reg[`OZP_BITS_W-1:0] : 13'd1;
+      len_reg <= run_check ? len_n_field : 7'd2;
+      p_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_p_field : 7'd2;
+      q_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_q_field : 7'd2;
+      if (run_check && (opcode_reg == `OZP_OP_CRT)) begin
+        x_len_reg <= {p_words_reg[LW-1:0], 6'd0};
+      end else if (run_check && (opcode_reg == `OZP_OP_MODEXP)) begin
+        x_len_reg <= x_bits_reg[`OZP_BITS_W-1:0];
+      end else begin
+        x_len_reg <= 13'd1;
+      end
       x_words_reg <= x_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (x_bits_reg[5:0] != 6'd0)};
       x_bytes_reg <= x_bits_reg[12:3] + {9'd0, (x_bits_reg[2:0] != 3'd0)};
-      squares_reg <= 4'd6 + {1'b0, trailing};
-      odd_part_reg <= odd_part;
+      e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ?
+          e_bits_reg[`OZP_BITS_W-1:0] : 13'd1;
+      e_words_reg <= e_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (e_bits_reg[5:0] != 6'd0)};
+      e_bytes_reg <= e_bits_reg[12:3] + {9'd0, (e_bits_reg[2:0] != 3'd0)};
+      squares_reg <= 4'd6 + {1'b0, trailing_n};
+      odd_part_reg <= len_n_field >> trailing_n;
+      p_squares_reg <= 4'd6 + {1'b0, trailing_p};
+      p_odd_reg <= len_p_field >> trailing_p;
+      q_squares_reg <= 4'd6 + {1'b0, trailing_q};
+      q_odd_reg <= len_q_field >> trailing_q;
     end
   end
 
   // LOADS OUTSTANDING
   always @(posedge clk) begin
     if (!rst_n) begin
-      ld_count_reg <= 3'd0;
+      ld_count_reg <= 4'd0;
       ld_err_reg   <= 1'b0;
     end else begin
       if (job_start && (state_reg == S_IDLE)) begin
@@ -669,7 +1127,7 @@ module ozp_exp_ctx #(
       end else if (ld_rsp && ld_rsp_err) begin
         ld_err_reg <= 1'b1;
       end
-      ld_count_reg <= ld_count_reg + {2'd0, (ld_req & ld_taken)} - {2'd0, ld_rsp};
+      ld_count_reg <= ld_count_reg + {3'd0, (ld_req & ld_taken)} - {3'd0, ld_rsp};
     end
   end
 
@@ -694,40 +1152,6 @@ module ozp_exp_ctx #(
         st_out_reg <= 1'b1;
       end else if (st_rsp) begin
         st_out_reg <= 1'b0;
-      end
-    end
-  end
-
-  // SLOT OWNERSHIP
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_own_reg   <= 1'b0;
-      slot_id_reg    <= 1'b0;
-      flushed_reg    <= 1'b0;
-      slot_clear_reg <= 1'b0;
-      chain_end_reg  <= 1'b0;
-    end else begin
-      if (slot_req && slot_grant) begin
-        slot_own_reg   <= 1'b1;
-        slot_id_reg    <= slot_grant_id;
-        flushed_reg    <= 1'b0;
-        slot_clear_reg <= 1'b0;
-        chain_end_reg  <= 1'b0;
-      end else if (chain_done) begin
-        slot_own_reg  <= 1'b0;
-        chain_end_reg <= 1'b1;
-      end else if (flush_req && flush_taken) begin
-        slot_own_reg <= 1'b0;
-        flushed_reg  <= 1'b1;
-      end
-      // the slot can be handed to another context once clear, so remember it
-      if (flushed_reg && !slot_own_reg && slot_idle[slot_id_reg]) begin
-        slot_clear_reg <= 1'b1;
-      end
-      if (job_start && (state_reg == S_IDLE)) begin
-        flushed_reg    <= 1'b0;
-        slot_clear_reg <= 1'b0;
-        chain_end_reg  <= 1'b0;
       end
     end
   end

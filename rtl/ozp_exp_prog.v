@@ -1,4 +1,4 @@
-// Chain program of one context: the product sequence of MODEXP and MODMUL and its window queue.
+// Chain engine: the product sequence of one chain and its window queue.
 `include "ozp_defs.vh"
 
 module ozp_exp_prog #(
@@ -10,7 +10,7 @@ module ozp_exp_prog #(
     input wire                   start,      // slot granted, chain begins
     input wire                   active,     // job is issuing its chain
     input wire                   stop,
-    input wire                   modexp,
+    input wire [            2:0] kind,
     input wire                   r2n,
     input wire [ `OZP_WIN_W-1:0] window,
     input wire [ `OZP_LEN_W-1:0] len,
@@ -18,6 +18,27 @@ module ozp_exp_prog #(
     input wire [`OZP_BITS_W-1:0] x_bits,
     input wire [      POS_W-1:0] top_index,
     input wire [      POS_W-1:0] top_pos,
+
+    // CHAIN OPERANDS ({bank, word})
+    input wire [`OZP_BANK_AW:0] mod_addr,
+    input wire [`OZP_BANK_AW:0] np_addr,
+    input wire [`OZP_BANK_AW:0] seed_addr,
+    input wire [`OZP_BANK_AW:0] rsq_addr,
+    input wire [`OZP_BANK_AW:0] base_addr,
+    input wire [`OZP_BANK_AW:0] base_b_addr,
+    input wire [`OZP_BANK_AW:0] conv_addr,
+    input wire                  conv_keep,   // conversion by T0, result stays times R
+    input wire                  table_bank,
+    input wire                  table_split, // entries 16 to 31 in bank 1
+    input wire [`OZP_BANK_AW:0] exp_addr,
+    input wire [`OZP_BANK_AW:0] prod_a0,
+    input wire [`OZP_BANK_AW:0] prod_b0,
+    input wire [`OZP_BANK_AW:0] prod_d0,
+    input wire [`OZP_BANK_AW:0] prod_a1,
+    input wire [`OZP_BANK_AW:0] prod_b1,
+    input wire [`OZP_BANK_AW:0] prod_d1,
+    input wire                  prod_two,
+    input wire                  prod_plain,
 
     // ARRAY COMMANDS
     output wire                   cmd_req,
@@ -28,6 +49,7 @@ module ozp_exp_prog #(
     // EXPONENT WINDOWS
     output wire                    win_req,
     output wire [       POS_W-1:0] win_pos,
+    output wire [  `OZP_BANK_AW:0] win_base,
     input  wire                    win_taken,
     input  wire                    win_rsp,
     input  wire [`OZP_MAX_WIN-1:0] win_bits,
@@ -50,20 +72,33 @@ module ozp_exp_prog #(
   localparam CP_EXP = 4'd9;
   localparam CP_CONV = 4'd10;
   localparam CP_END = 4'd11;
+  localparam CP_T0H = 4'd12;
+  localparam CP_P0 = 4'd13;
+  localparam CP_P1 = 4'd14;
 
   // WINDOW FETCH STATES
   localparam WF_IDLE = 2'd0;
   localparam WF_REQ = 2'd1;
   localparam WF_FLIGHT = 2'd2;
 
+  // CHAIN KINDS
+  localparam [2:0] K_MODEXP = 3'd0;
+  localparam [2:0] K_MODMUL = 3'd1;
+  localparam [2:0] K_HALF = 3'd2;  // exponent chain on a base already times R
+  localparam [2:0] K_RSQ = 3'd3;  // R^2 squarings alone
+  localparam [2:0] K_PROD = 3'd4;  // one or two products from the store
+
   // STORE ADDRESSES
-  localparam [SW-1:0] A_MOD = {CTX, 1'b0, `OZP_RG_MOD};
-  localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
-  localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
-  localparam [SW-1:0] A_BASE_B = {CTX, 1'b1, `OZP_RG_BASE};
-  localparam [SW-1:0] A_TMP0 = {CTX, 1'b0, `OZP_RG_TMP0};
-  localparam [SW-1:0] A_TMP1 = {CTX, 1'b0, `OZP_RG_TMP1};
+  wire [SW-1:0] a_mod = {CTX, mod_addr};
+  wire [SW-1:0] a_np = {CTX, np_addr};
+  wire [SW-1:0] a_seed = {CTX, seed_addr};
+  wire [SW-1:0] a_rsq = {CTX, rsq_addr};
+  wire [SW-1:0] a_base = {CTX, base_addr};
+  wire [SW-1:0] a_base_b = {CTX, base_b_addr};
+  wire [SW-1:0] a_conv = {CTX, conv_addr};
+  wire [SW-1:0] a_entry0 = {CTX, table_bank, {BW{1'b0}}};
+  wire [SW-1:0] a_entry1 = {CTX, table_bank, 4'd0, len};
+  wire          windowed = (kind == K_MODEXP) | (kind == K_HALF);
 
   // CHAIN PROGRAM STATE
   reg  [             3:0] phase_reg;
@@ -92,6 +127,9 @@ module ozp_exp_prog #(
   reg  [          SW-1:0] dst_addr;
   reg                     dst_en;
   reg                     last;
+  reg                     plain;
+  reg  [             3:0] after_rsq;
+  reg  [             3:0] after_table;
   reg                     fence;
   reg                     needs_window;
   wire                    cmd_fire;
@@ -106,6 +144,7 @@ module ozp_exp_prog #(
   assign fetch_room = x_bits - {1'b0, fetch_pos_reg};
   assign win_req    = (fetch_state_reg == WF_REQ) & ~stop;
   assign win_pos    = fetch_pos_reg;
+  assign win_base   = exp_addr;
 
   always @(*) begin
     window_mask = 5'b00000;
@@ -116,13 +155,15 @@ module ozp_exp_prog #(
     if ((window > 3'd4) && (fetch_room > 13'd4)) window_mask[4] = 1'b1;
     window_value = win_bits & window_mask;
 
-    // entry i sits in bank i[4] at word (i mod 16) L
+    // A split table keeps entry i in bank i[4] at word (i mod 16) L, a
+    // single-bank table keeps it at word i L.
     entry_addr = {
-      window_value[4],
+      table_split ? window_value[4] : table_bank,
       ({BW{window_value[0]}} & {4'd0, len}) +
                   ({BW{window_value[1]}} & {3'd0, len, 1'b0}) +
                   ({BW{window_value[2]}} & {2'd0, len, 2'b0}) +
-                  ({BW{window_value[3]}} & {1'd0, len, 3'b0})
+                  ({BW{window_value[3]}} & {1'd0, len, 3'b0}) +
+                  ({BW{window_value[4] & ~table_split}} & {len, 4'b0})
     };
   end
 
@@ -137,6 +178,7 @@ module ozp_exp_prog #(
     b_addr       = {SW{1'b0}};
     dst_addr     = {SW{1'b0}};
     dst_en       = 1'b0;
+    plain        = 1'b0;
     last         = 1'b0;
     fence        = 1'b0;
     needs_window = 1'b0;
@@ -145,46 +187,54 @@ module ozp_exp_prog #(
         if (rsq_left_reg == squares) begin
           a_src  = `OZP_ASRC_STORE;
           b_src  = `OZP_BSRC_STAGE;
-          a_addr = A_TMP0;
-          b_addr = A_TMP0;
+          a_addr = a_seed;
+          b_addr = a_seed;
         end
         dst_en   = (rsq_left_reg == 4'd1);
-        dst_addr = A_RSQ;
+        dst_addr = a_rsq;
+        last     = (rsq_left_reg == 4'd1) & (kind == K_RSQ);
       end
       CP_MM1: begin
         a_src  = `OZP_ASRC_STORE;
         b_src  = `OZP_BSRC_STAGE;
-        a_addr = A_BASE_A;
-        b_addr = A_BASE_B;
+        a_addr = a_base;
+        b_addr = a_base_b;
       end
       CP_MM2: begin
         a_src    = `OZP_ASRC_STORE;
-        a_addr   = A_RSQ;
+        a_addr   = a_rsq;
         dst_en   = 1'b1;
-        dst_addr = A_TMP1;
+        dst_addr = a_conv;
         last     = 1'b1;
         fence    = ~r2n;
       end
       CP_T1: begin
         a_src    = `OZP_ASRC_STORE;
         b_src    = `OZP_BSRC_STAGE;
-        a_addr   = A_RSQ;
-        b_addr   = A_BASE_A;
+        a_addr   = a_rsq;
+        b_addr   = a_base;
         dst_en   = 1'b1;
-        dst_addr = {CTX, 1'b0, 4'd0, len};
+        dst_addr = a_entry1;
         fence    = ~r2n;
       end
       CP_T0: begin
         a_src    = `OZP_ASRC_KEEP;
         b_src    = `OZP_BSRC_ONE;
         dst_en   = 1'b1;
-        dst_addr = {CTX, 1'b0, {BW{1'b0}}};
+        dst_addr = a_entry0;
+      end
+      CP_T0H: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_ONE;
+        a_addr   = a_rsq;
+        dst_en   = 1'b1;
+        dst_addr = a_entry0;
       end
       CP_T2: begin
         a_src    = `OZP_ASRC_STORE;
         b_src    = `OZP_BSRC_STAGE;
-        a_addr   = {CTX, 1'b0, 4'd0, len};
-        b_addr   = {CTX, 1'b0, 4'd0, len};
+        a_addr   = a_entry1;
+        b_addr   = a_entry1;
         dst_en   = 1'b1;
         dst_addr = {CTX, entry_bank_reg, entry_word_reg};
         fence    = 1'b1;
@@ -213,9 +263,10 @@ module ozp_exp_prog #(
       end
       CP_CONV: begin
         // from the B stage when X has a single window
-        a_src    = `OZP_ASRC_ONE;
+        a_src    = conv_keep ? `OZP_ASRC_STORE : `OZP_ASRC_ONE;
+        a_addr   = a_entry0;
         dst_en   = 1'b1;
-        dst_addr = A_TMP1;
+        dst_addr = a_conv;
         last     = 1'b1;
         if (top_index == {POS_W{1'b0}}) begin
           b_src        = `OZP_BSRC_STAGE;
@@ -223,6 +274,26 @@ module ozp_exp_prog #(
           fence        = 1'b1;
           needs_window = 1'b1;
         end
+      end
+      CP_P0: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = {CTX, prod_a0};
+        b_addr   = {CTX, prod_b0};
+        dst_en   = 1'b1;
+        dst_addr = {CTX, prod_d0};
+        plain    = prod_plain;
+        last     = ~prod_two;
+      end
+      CP_P1: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = {CTX, prod_a1};
+        b_addr   = {CTX, prod_b1};
+        dst_en   = 1'b1;
+        dst_addr = {CTX, prod_d1};
+        plain    = prod_plain;
+        last     = 1'b1;
       end
       default: begin
         a_src = `OZP_ASRC_RESULT;
@@ -232,8 +303,8 @@ module ozp_exp_prog #(
     cmd_data = {`OZP_ACMD_W{1'b0}};
     if (phase_reg == CP_START) begin
       cmd_data[`OZP_AC_CTX]     = CTX;
-      cmd_data[`OZP_AC_MODADDR] = A_MOD;
-      cmd_data[`OZP_AC_NPADDR]  = A_NPRIME;
+      cmd_data[`OZP_AC_MODADDR] = a_mod;
+      cmd_data[`OZP_AC_NPADDR]  = a_np;
       cmd_data[`OZP_AC_LEN]     = len;
     end else begin
       cmd_data[`OZP_AC_TYPE]    = 1'b1;
@@ -243,6 +314,7 @@ module ozp_exp_prog #(
       cmd_data[`OZP_AC_BADDR]   = b_addr;
       cmd_data[`OZP_AC_DSTADDR] = dst_addr;
       cmd_data[`OZP_AC_DSTEN]   = dst_en;
+      cmd_data[`OZP_AC_PLAIN]   = plain;
       cmd_data[`OZP_AC_LAST]    = last;
       cmd_data[`OZP_AC_FENCE]   = fence;
     end
@@ -252,6 +324,18 @@ module ozp_exp_prog #(
       (~needs_window | (queue_count_reg != 2'd0));
   assign cmd_fire = cmd_req & cmd_taken;
   assign queue_pop = cmd_fire & needs_window;
+
+  // first product after the R^2 squarings or the start
+  always @(*) begin
+    case (kind)
+      K_MODEXP: after_rsq = CP_T1;
+      K_MODMUL: after_rsq = CP_MM1;
+      K_HALF:   after_rsq = CP_T0H;
+      K_PROD:   after_rsq = CP_P0;
+      default:  after_rsq = CP_END;
+    endcase
+    after_table = (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
+  end
 
   // CHAIN PROGRAM
   always @(posedge clk) begin
@@ -267,44 +351,40 @@ module ozp_exp_prog #(
       phase_reg      <= CP_START;
       rsq_left_reg   <= squares;
       entry_reg      <= 5'd2;
-      entry_bank_reg <= 1'b0;
+      entry_bank_reg <= table_bank;
       entry_word_reg <= {3'd0, len, 1'b0};
       mult_left_reg  <= top_index;
     end else if (cmd_fire) begin
       case (phase_reg)
         CP_START: begin
-          if (!r2n) begin
+          if (!r2n || (kind == K_RSQ)) begin
             phase_reg <= CP_RSQ;
           end else begin
-            phase_reg <= modexp ? CP_T1 : CP_MM1;
+            phase_reg <= after_rsq;
           end
         end
         CP_RSQ: begin
           rsq_left_reg <= rsq_left_reg - 1'b1;
           if (rsq_left_reg == 4'd1) begin
-            phase_reg <= modexp ? CP_T1 : CP_MM1;
+            phase_reg <= after_rsq;
           end
         end
         CP_MM1: phase_reg <= CP_MM2;
         CP_MM2: phase_reg <= CP_END;
         CP_T1:  phase_reg <= CP_T0;
-        CP_T0: begin
-          if (window != 3'd1) begin
-            phase_reg <= CP_T2;
-          end else begin
-            phase_reg <= (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
-          end
+        CP_T0, CP_T0H: begin
+          phase_reg <= (window != 3'd1) ? CP_T2 : after_table;
         end
         CP_T2, CP_TI: begin
           entry_reg <= entry_reg + 1'b1;
-          if (entry_reg[3:0] == 4'hf) begin
+          if (table_split && (entry_reg[3:0] == 4'hf)) begin
             entry_bank_reg <= 1'b1;
             entry_word_reg <= {BW{1'b0}};
           end else begin
             entry_word_reg <= entry_word_reg + {4'd0, len};
           end
           if ({1'b0, entry_reg} == (6'd1 << window) - 6'd1) begin
-            phase_reg <= (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
+            phase_reg <= after_table;
           end else begin
             phase_reg <= CP_TI;
           end
@@ -324,6 +404,9 @@ module ozp_exp_prog #(
             end
           end
         end
+        CP_P0: begin
+          phase_reg <= prod_two ? CP_P1 : CP_END;
+        end
         default: begin
           phase_reg <= CP_END;
         end
@@ -342,7 +425,7 @@ module ozp_exp_prog #(
       queue1_reg      <= {(BW + 1) {1'b0}};
     end else begin
       if (start) begin
-        fetch_left_reg  <= modexp ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
+        fetch_left_reg  <= windowed ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
         fetch_pos_reg   <= top_pos;
         queue_count_reg <= 2'd0;
       end else begin

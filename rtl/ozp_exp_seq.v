@@ -1,4 +1,4 @@
-// Exponent sequencer: four context engines sharing the DMA, ALU, array slots and done channel.
+// Exponent sequencer: four context programs sharing the DMA, ALU, array slots and done channel.
 `include "ozp_defs.vh"
 
 module ozp_exp_seq (
@@ -88,11 +88,14 @@ module ozp_exp_seq (
 
   localparam NC = `OZP_NUM_CTX;
   localparam CW = `OZP_CTX_W;
+  localparam NE = 2 * NC;  // chain engines
+  localparam EW = CW + 1;
+  localparam BA = `OZP_BANK_AW + 1;
   localparam SA = `OZP_SADDR_W;
   localparam POS_W = 12;
   localparam LD_W = `OZP_AXI_AW + 10 + SA + `OZP_LEN_W;
   localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10;
-  localparam ALU_W = `OZP_ALU_OP_W + `OZP_LEN_W + `OZP_ALU_ARG_W + 3 * SA;
+  localparam ALU_W = `OZP_ALU_OP_W + `OZP_LEN_W + `OZP_ALU_ARG_W + 4 * SA;
 
   // PER-CONTEXT BUSES
   wire [            NC-1:0] ctx_idle;
@@ -112,20 +115,21 @@ module ozp_exp_seq (
   wire [            NC-1:0] alu_req;
   wire [      NC*ALU_W-1:0] alu_req_data;
   wire [            NC-1:0] alu_taken;
-  wire [            NC-1:0] slot_req;
-  wire [            NC-1:0] slot_grant;
+  wire [            NE-1:0] slot_req;
+  wire [            NE-1:0] slot_grant;
   wire                      slot_grant_id;
   wire [ `OZP_NUM_SLOT-1:0] slot_idle;
-  wire [            NC-1:0] cmd_req;
-  wire [NC*`OZP_ACMD_W-1:0] cmd_req_data;
-  wire [            NC-1:0] cmd_taken;
-  wire [            NC-1:0] chain_done_ctx;
-  wire [            NC-1:0] flush_req;
-  wire [            NC-1:0] flush_taken;
-  wire [            NC-1:0] win_req;
-  wire [      NC*POS_W-1:0] win_req_pos;
-  wire [            NC-1:0] win_taken;
-  wire [            NC-1:0] win_rsp;
+  wire [            NE-1:0] cmd_req;
+  wire [NE*`OZP_ACMD_W-1:0] cmd_req_data;
+  wire [            NE-1:0] cmd_taken;
+  wire [            NE-1:0] chain_done_eng;
+  wire [            NE-1:0] flush_req;
+  wire [            NE-1:0] flush_taken;
+  wire [            NE-1:0] win_req;
+  wire [      NE*POS_W-1:0] win_req_pos;
+  wire [         NE*BA-1:0] win_req_base;
+  wire [            NE-1:0] win_taken;
+  wire [            NE-1:0] win_rsp;
   wire [  `OZP_MAX_WIN-1:0] win_rsp_bits;
   wire [          LD_W-1:0] ld_out;
   wire [          ST_W-1:0] st_out;
@@ -152,12 +156,13 @@ module ozp_exp_seq (
       wire [    `OZP_LEN_W-1:0] alu_len;
       wire [`OZP_ALU_ARG_W-1:0] alu_arg;
       wire [            SA-1:0] alu_x;
+      wire [            SA-1:0] alu_y;
       wire [            SA-1:0] alu_m;
       wire [            SA-1:0] alu_dst;
 
       assign ld_req_data[c*LD_W+:LD_W]    = {ld_haddr, ld_bytes, ld_dst, ld_words};
       assign st_req_data[c*ST_W+:ST_W]    = {st_src, st_words, st_haddr, st_bytes};
-      assign alu_req_data[c*ALU_W+:ALU_W] = {alu_op, alu_len, alu_arg, alu_x, alu_m, alu_dst};
+      assign alu_req_data[c*ALU_W+:ALU_W] = {alu_op, alu_len, alu_arg, alu_x, alu_y, alu_m, alu_dst};
 
       ozp_exp_ctx #(
           .CTX  (c),
@@ -197,33 +202,36 @@ module ozp_exp_seq (
           .alu_len      (alu_len),
           .alu_arg      (alu_arg),
           .alu_x        (alu_x),
+          .alu_y        (alu_y),
           .alu_m        (alu_m),
           .alu_dst      (alu_dst),
           .alu_taken    (alu_taken[c]),
           .alu_accept   (alu_req_valid && alu_req_ready && (alu_req_ctx == c)),
           .alu_rsp      (alu_rsp_valid && (alu_rsp_ctx == c)),
           .alu_rsp_flags(alu_rsp_flags),
-          .slot_req     (slot_req[c]),
-          .slot_grant   (slot_grant[c]),
+          .slot_req     (slot_req[2*c+:2]),
+          .slot_grant   (slot_grant[2*c+:2]),
           .slot_grant_id(slot_grant_id),
           .slot_idle    (slot_idle),
-          .cmd_req      (cmd_req[c]),
-          .cmd_data     (cmd_req_data[c*`OZP_ACMD_W+:`OZP_ACMD_W]),
-          .cmd_taken    (cmd_taken[c]),
-          .chain_done   (chain_done_ctx[c]),
-          .flush_req    (flush_req[c]),
-          .flush_taken  (flush_taken[c]),
-          .win_req      (win_req[c]),
-          .win_pos      (win_req_pos[c*POS_W+:POS_W]),
-          .win_taken    (win_taken[c]),
-          .win_rsp      (win_rsp[c]),
+          .cmd_req      (cmd_req[2*c+:2]),
+          .cmd_data     (cmd_req_data[2*c*`OZP_ACMD_W+:2*`OZP_ACMD_W]),
+          .cmd_taken    (cmd_taken[2*c+:2]),
+          .chain_done   (chain_done_eng[2*c+:2]),
+          .flush_req    (flush_req[2*c+:2]),
+          .flush_taken  (flush_taken[2*c+:2]),
+          .win_req      (win_req[2*c+:2]),
+          .win_pos      (win_req_pos[2*c*POS_W+:2*POS_W]),
+          .win_base     (win_req_base[2*c*BA+:2*BA]),
+          .win_taken    (win_taken[2*c+:2]),
+          .win_rsp      (win_rsp[2*c+:2]),
           .win_bits     (win_rsp_bits),
           .fm_stop      (fm_stop[c]),
           .fm_end       (fm_end[c]),
           .fm_end_status(fm_end_status[c*8+:8]),
           .seq_drained  (seq_drained[c]),
           .rel_req      (rel_req[c]),
-          .rel_grant    (rel_grant[c])
+          .rel_grant    (rel_grant[c]),
+          .det_verify   (det_verify[c])
       );
     end
   endgenerate
@@ -322,11 +330,14 @@ module ozp_exp_seq (
       .out_data (alu_out)
   );
 
-  assign {alu_req_op, alu_req_len, alu_req_arg, alu_req_x, alu_req_m, alu_req_dst} = alu_out;
-  assign alu_req_y = {SA{1'b0}};
+  assign {alu_req_op, alu_req_len, alu_req_arg, alu_req_x, alu_req_y, alu_req_m, alu_req_dst} =
+      alu_out;
 
   // ARRAY SLOTS
-  ozp_exp_slots u_slots (
+  ozp_exp_slots #(
+      .NE(NE),
+      .EW(EW)
+  ) u_slots (
       .clk           (clk),
       .rst_n         (rst_n),
       .slot_req      (slot_req),
@@ -335,7 +346,7 @@ module ozp_exp_seq (
       .cmd_req       (cmd_req),
       .cmd_req_data  (cmd_req_data),
       .cmd_taken     (cmd_taken),
-      .chain_done_ctx(chain_done_ctx),
+      .chain_done_ctx(chain_done_eng),
       .flush_req     (flush_req),
       .flush_taken   (flush_taken),
       .slot_idle     (slot_idle),
@@ -349,12 +360,15 @@ module ozp_exp_seq (
 
   // EXPONENT WINDOWS
   ozp_exp_window #(
-      .POS_W(POS_W)
+      .POS_W(POS_W),
+      .NE   (NE),
+      .EW   (EW)
   ) u_window (
       .clk         (clk),
       .rst_n       (rst_n),
       .win_req     (win_req),
       .win_req_pos (win_req_pos),
+      .win_req_base(win_req_base),
       .win_taken   (win_taken),
       .win_rsp     (win_rsp),
       .win_rsp_bits(win_rsp_bits),
@@ -367,8 +381,5 @@ module ozp_exp_seq (
       .srsp_data   (srsp_data),
       .srsp_ded    (srsp_ded)
   );
-
-  // CRT verification is not built yet, so no mismatch is ever reported.
-  assign det_verify = {NC{1'b0}};
 
 endmodule

@@ -1,20 +1,23 @@
 // Array chain slot ownership, command registers and flush for the exponent sequencer.
 `include "ozp_defs.vh"
 
-module ozp_exp_slots (
+module ozp_exp_slots #(
+    parameter NE = 8,  // two chain engines per context
+    parameter EW = 3
+) (
     input wire clk,
     input wire rst_n,
 
     // CONTEXT SIDE
-    input  wire [            `OZP_NUM_CTX-1:0] slot_req,
-    output wire [            `OZP_NUM_CTX-1:0] slot_grant,
+    input  wire [                      NE-1:0] slot_req,
+    output wire [                      NE-1:0] slot_grant,
     output wire                                slot_grant_id,
-    input  wire [            `OZP_NUM_CTX-1:0] cmd_req,
-    input  wire [`OZP_NUM_CTX*`OZP_ACMD_W-1:0] cmd_req_data,
-    output reg  [            `OZP_NUM_CTX-1:0] cmd_taken,
-    output reg  [            `OZP_NUM_CTX-1:0] chain_done_ctx,
-    input  wire [            `OZP_NUM_CTX-1:0] flush_req,
-    output reg  [            `OZP_NUM_CTX-1:0] flush_taken,
+    input  wire [                      NE-1:0] cmd_req,
+    input  wire [NE*`OZP_ACMD_W-1:0] cmd_req_data,
+    output reg  [                      NE-1:0] cmd_taken,
+    output reg  [                      NE-1:0] chain_done_ctx,
+    input  wire [                      NE-1:0] flush_req,
+    output reg  [                      NE-1:0] flush_taken,
     output wire [           `OZP_NUM_SLOT-1:0] slot_idle,
 
     // ARRAY SIDE
@@ -26,23 +29,21 @@ module ozp_exp_slots (
     output wire [            `OZP_NUM_SLOT-1:0] arr_flush
 );
 
-  localparam NC = `OZP_NUM_CTX;
   localparam NS = `OZP_NUM_SLOT;
-  localparam CW = `OZP_CTX_W;
   localparam AW = `OZP_ACMD_W;
   localparam HOLD_W = 2;
 
   reg     [       NS-1:0] owned_reg;
-  reg     [    NS*CW-1:0] owner_reg;
+  reg     [    NS*EW-1:0] owner_reg;
   reg     [NS*HOLD_W-1:0] hold_reg;  // cycles before a released slot may be handed out
   reg     [       NS-1:0] cmd_valid_reg;
   reg     [    NS*AW-1:0] cmd_data_reg;
   reg     [       NS-1:0] slot_open;
   reg     [       NS-1:0] slot_flush;
   reg     [       NS-1:0] slot_load;
-  reg     [       NC-1:0] load_ctx;
-  wire    [       NC-1:0] grant;
-  wire    [       CW-1:0] grant_id;
+  reg     [       NE-1:0] load_ctx;
+  wire    [       NE-1:0] grant;
+  wire    [       EW-1:0] grant_id;
   wire                    allocate;
   wire                    alloc_slot;
   integer                 s;
@@ -58,12 +59,12 @@ module ozp_exp_slots (
   assign slot_idle     = slot_open;
   assign allocate      = (|slot_open) & (|slot_req);
   assign alloc_slot    = ~slot_open[0];
-  assign slot_grant    = grant & {NC{allocate}};
+  assign slot_grant    = grant & {NE{allocate}};
   assign slot_grant_id = alloc_slot;
 
   ozp_rr_arb #(
-      .N (NC),
-      .NW(CW)
+      .N (NE),
+      .NW(EW)
   ) u_slot_arb (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -78,28 +79,28 @@ module ozp_exp_slots (
   // command is ever withdrawn. It is kept apart from the command routing
   // because the array's cmd_ready depends on flush in the same cycle.
   always @(*) begin
-    flush_taken = {NC{1'b0}};
+    flush_taken = {NE{1'b0}};
     for (s = 0; s < NS; s = s + 1) begin
-      slot_flush[s] = owned_reg[s] & flush_req[owner_reg[s*CW+:CW]] & ~cmd_valid_reg[s];
+      slot_flush[s] = owned_reg[s] & flush_req[owner_reg[s*EW+:EW]] & ~cmd_valid_reg[s];
       if (slot_flush[s]) begin
-        flush_taken[owner_reg[s*CW+:CW]] = 1'b1;
+        flush_taken[owner_reg[s*EW+:EW]] = 1'b1;
       end
     end
   end
 
   // COMMAND AND EVENT ROUTING
   always @(*) begin
-    cmd_taken      = {NC{1'b0}};
-    chain_done_ctx = {NC{1'b0}};
-    load_ctx       = {NC{1'b0}};
+    cmd_taken      = {NE{1'b0}};
+    chain_done_ctx = {NE{1'b0}};
+    load_ctx       = {NE{1'b0}};
     for (s = 0; s < NS; s = s + 1) begin
-      slot_load[s] = owned_reg[s] & ~slot_flush[s] & cmd_req[owner_reg[s*CW+:CW]] &
+      slot_load[s] = owned_reg[s] & ~slot_flush[s] & cmd_req[owner_reg[s*EW+:EW]] &
           (~cmd_valid_reg[s] | arr_cmd_ready[s]);
       if (slot_load[s]) begin
-        load_ctx[owner_reg[s*CW+:CW]] = 1'b1;
+        load_ctx[owner_reg[s*EW+:EW]] = 1'b1;
       end
       if (owned_reg[s] & arr_chain_done[s]) begin
-        chain_done_ctx[owner_reg[s*CW+:CW]] = 1'b1;
+        chain_done_ctx[owner_reg[s*EW+:EW]] = 1'b1;
       end
     end
     cmd_taken = load_ctx;
@@ -109,7 +110,7 @@ module ozp_exp_slots (
   always @(posedge clk) begin
     if (!rst_n) begin
       owned_reg     <= {NS{1'b0}};
-      owner_reg     <= {(NS * CW) {1'b0}};
+      owner_reg     <= {(NS * EW) {1'b0}};
       hold_reg      <= {(NS * HOLD_W) {1'b0}};
       cmd_valid_reg <= {NS{1'b0}};
       cmd_data_reg  <= {(NS * AW) {1'b0}};
@@ -118,7 +119,7 @@ module ozp_exp_slots (
         // ownership
         if (allocate && (alloc_slot == s[0])) begin
           owned_reg[s]        <= 1'b1;
-          owner_reg[s*CW+:CW] <= grant_id;
+          owner_reg[s*EW+:EW] <= grant_id;
         end else if (slot_flush[s] || (owned_reg[s] && arr_chain_done[s])) begin
           owned_reg[s]               <= 1'b0;
           hold_reg[s*HOLD_W+:HOLD_W] <= {HOLD_W{1'b1}};
@@ -129,7 +130,7 @@ module ozp_exp_slots (
         // command register
         if (slot_load[s]) begin
           cmd_valid_reg[s]       <= 1'b1;
-          cmd_data_reg[s*AW+:AW] <= cmd_req_data[owner_reg[s*CW+:CW]*AW+:AW];
+          cmd_data_reg[s*AW+:AW] <= cmd_req_data[owner_reg[s*EW+:EW]*AW+:AW];
         end else if (arr_cmd_ready[s]) begin
           cmd_valid_reg[s] <= 1'b0;
         end

@@ -1,18 +1,21 @@
-// Exponent window reader, shared by the contexts on the sequencer's store port.
+// Exponent window reader, shared by the chain engines on the sequencer's store port.
 `include "ozp_defs.vh"
 
 module ozp_exp_window #(
-    parameter POS_W = 12  // bit position of a window in X
+    parameter POS_W = 12,  // bit position of a window in X
+    parameter NE    = 8,   // two chain engines per context
+    parameter EW    = 3
 ) (
     input wire clk,
     input wire rst_n,
 
     // CONTEXT SIDE
-    input  wire [      `OZP_NUM_CTX-1:0] win_req,
-    input  wire [`OZP_NUM_CTX*POS_W-1:0] win_req_pos,
-    output wire [      `OZP_NUM_CTX-1:0] win_taken,
-    output wire [      `OZP_NUM_CTX-1:0] win_rsp,
-    output wire [      `OZP_MAX_WIN-1:0] win_rsp_bits,
+    input  wire [               NE-1:0] win_req,
+    input  wire [         NE*POS_W-1:0] win_req_pos,
+    input  wire [NE*(`OZP_BANK_AW+1)-1:0] win_req_base,  // {bank, word} of the exponent
+    output wire [               NE-1:0] win_taken,
+    output wire [               NE-1:0] win_rsp,
+    output wire [     `OZP_MAX_WIN-1:0] win_rsp_bits,
 
     // STORE PORT
     output wire                    sreq_valid,
@@ -25,9 +28,8 @@ module ozp_exp_window #(
     input  wire                    srsp_ded
 );
 
-  localparam NC = `OZP_NUM_CTX;
-  localparam CW = `OZP_CTX_W;
   localparam WW = `OZP_WORD_W;
+  localparam BA = `OZP_BANK_AW + 1;
 
   localparam ST_IDLE = 3'd0;
   localparam ST_LOW = 3'd1;
@@ -36,31 +38,32 @@ module ozp_exp_window #(
   localparam ST_PICK = 3'd4;
 
   reg     [                2:0] state_reg;
-  reg     [             CW-1:0] ctx_reg;
+  reg     [             EW-1:0] engine_reg;
+  reg     [             BA-1:0] base_reg;
   reg     [          POS_W-1:0] pos_reg;
   reg                           got_low_reg;
   reg     [             WW-1:0] low_reg;
   reg     [   `OZP_MAX_WIN-2:0] high_reg;  // a window reaches at most four bits into the next word
-  reg     [             NC-1:0] rsp_reg;
+  reg     [             NE-1:0] rsp_reg;
   reg     [   `OZP_MAX_WIN-1:0] bits_reg;
   wire    [WW+`OZP_MAX_WIN-2:0] pair;
   reg     [   `OZP_MAX_WIN-1:0] bits_next;
   reg     [             WW-1:0] lane;
   integer                       i;
-  wire    [             NC-1:0] grant;
-  wire    [             CW-1:0] grant_id;
+  wire    [             NE-1:0] grant;
+  wire    [             EW-1:0] grant_id;
   wire                          take;
   wire    [                5:0] word_index;
   wire    [   `OZP_BANK_AW-1:0] word_addr;
 
   assign take         = (state_reg == ST_IDLE) & (|win_req);
-  assign win_taken    = grant & {NC{take}};
+  assign win_taken    = grant & {NE{take}};
   assign win_rsp      = rsp_reg;
   assign win_rsp_bits = bits_reg;
 
   ozp_rr_arb #(
-      .N (NC),
-      .NW(CW)
+      .N (NE),
+      .NW(EW)
   ) u_win_arb (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -71,13 +74,13 @@ module ozp_exp_window #(
   );
 
   // STORE READS
-  // X holds at most 64 words in a 128-word region, so the word above the top
-  // one is still inside EXP and reads as zero after the scrub.
+  // An exponent holds at most 64 words in a 128-word region, so the word above
+  // the top one is still inside the region and reads as zero after the scrub.
   assign word_index = pos_reg[POS_W-1:6];
-  assign word_addr = `OZP_RG_EXP + {5'd0, word_index} + {10'd0, (state_reg == ST_HIGH)};
+  assign word_addr = base_reg[BA-2:0] + {5'd0, word_index} + {10'd0, (state_reg == ST_HIGH)};
   assign sreq_valid = (state_reg == ST_LOW) | (state_reg == ST_HIGH);
   assign sreq_write = 1'b0;
-  assign sreq_addr = {ctx_reg, 1'b0, word_addr};
+  assign sreq_addr = {engine_reg[EW-1:1], base_reg[BA-1], word_addr};
   assign sreq_wdata = {WW{1'b0}};
 
   // WINDOW EXTRACT
@@ -92,19 +95,21 @@ module ozp_exp_window #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg   <= ST_IDLE;
-      ctx_reg     <= {CW{1'b0}};
+      engine_reg  <= {EW{1'b0}};
+      base_reg    <= {BA{1'b0}};
       pos_reg     <= {POS_W{1'b0}};
       got_low_reg <= 1'b0;
       low_reg     <= {WW{1'b0}};
       high_reg    <= {(`OZP_MAX_WIN - 1) {1'b0}};
-      rsp_reg     <= {NC{1'b0}};
+      rsp_reg     <= {NE{1'b0}};
       bits_reg    <= {`OZP_MAX_WIN{1'b0}};
     end else begin
-      rsp_reg <= {NC{1'b0}};
+      rsp_reg <= {NE{1'b0}};
       case (state_reg)
         ST_IDLE: begin
           if (take) begin
-            ctx_reg     <= grant_id;
+            engine_reg  <= grant_id;
+            base_reg    <= win_req_base[grant_id*BA+:BA];
             pos_reg     <= win_req_pos[grant_id*POS_W+:POS_W];
             got_low_reg <= 1'b0;
             state_reg   <= ST_LOW;
@@ -127,7 +132,7 @@ module ozp_exp_window #(
         end
         default: begin
           bits_reg         <= bits_next;
-          rsp_reg[ctx_reg] <= 1'b1;
+          rsp_reg[engine_reg] <= 1'b1;
           low_reg          <= {WW{1'b0}};
           high_reg         <= {(`OZP_MAX_WIN - 1) {1'b0}};
           state_reg        <= ST_IDLE;

@@ -3,7 +3,7 @@ module ozp_exp_ctx_sva (
     input wire       clk,
     input wire       rst_n,
     input wire [4:0] state_reg,
-    input wire [2:0] ld_count_reg,
+    input wire [3:0] ld_count_reg,
     input wire       ld_rsp,
     input wire       ld_req,
     input wire       ld_taken,
@@ -13,10 +13,13 @@ module ozp_exp_ctx_sva (
     input wire       st_req,
     input wire       st_out_reg,
     input wire       st_rsp,
-    input wire       slot_req,
-    input wire       slot_own_reg,
-    input wire       cmd_req,
-    input wire       win_req,
+    input wire [1:0] slot_req,
+    input wire [1:0] eng_drained,
+    input wire [1:0] eng_busy,
+    input wire [1:0] cmd_req,
+    input wire [1:0] win_req,
+    input wire       det_verify,
+    input wire       rel_req,
     input wire       fm_stop,
     input wire       fm_end,
     input wire       dma_busy,
@@ -34,17 +37,23 @@ module ozp_exp_ctx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) st_req |-> !st_out_reg);
   assert property (@(posedge clk) disable iff (!rst_n) st_rsp |-> st_out_reg);
   assert property (@(posedge clk) disable iff (!rst_n)
-      ld_rsp |-> (ld_count_reg != 3'd0) || (ld_req && ld_taken));
-  assert property (@(posedge clk) disable iff (!rst_n) slot_req |-> !slot_own_reg);
+      ld_rsp |-> (ld_count_reg != 4'd0) || (ld_req && ld_taken));
+  assert property (@(posedge clk) disable iff (!rst_n) slot_req[0] |-> eng_drained[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_req[1] |-> eng_drained[1]);
+
+  // a verification mismatch never comes with a release request
+  assert property (@(posedge clk) disable iff (!rst_n) det_verify |-> !rel_req);
+  assert property (@(posedge clk) disable iff (!rst_n) det_verify |=> !rel_req);
 
   // a stopped context issues nothing
   assert property (@(posedge clk) disable iff (!rst_n)
-      fm_stop |-> !(ld_req || alu_req || st_req || slot_req || cmd_req || win_req || wd_req));
+      fm_stop |-> !(ld_req || alu_req || st_req || (|slot_req) || (|cmd_req) || (|win_req) ||
+      wd_req));
 
   // drained means nothing outstanding
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_drained |-> (ld_count_reg == 3'd0) && !alu_sent_reg && !st_out_reg && !dma_busy &&
-      !slot_own_reg);
+      seq_drained |-> (ld_count_reg == 4'd0) && !alu_sent_reg && !st_out_reg && !dma_busy &&
+      (&eng_drained));
 
   // the fault manager ends a job only once it has drained
   assert property (@(posedge clk) disable iff (!rst_n)

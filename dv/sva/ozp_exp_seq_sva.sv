@@ -73,7 +73,7 @@ module ozp_exp_seq_sva (
 
   // STOPPED CONTEXTS ASK FOR NOTHING
   assert property (@(posedge clk) disable iff (!rst_n) (rel_req & fm_stop) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) det_verify == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (det_verify & rel_req) == '0);
 
 endmodule
 

@@ -1,0 +1,483 @@
+// CRT program of a context: R^2 of the halves, Horner steps, both exponent chains, Garner and verification.
+`include "ozp_defs.vh"
+
+module ozp_exp_crt #(
+    parameter POS_W = 12
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // JOB
+    input  wire                   go,
+    input  wire                   stop,
+    output wire                   done,
+    output wire                   verified,
+    input  wire                   r2n,
+    input  wire                   r2p,
+    input  wire                   r2q,
+    input  wire [ `OZP_WIN_W-1:0] window,
+    input  wire [ `OZP_LEN_W-1:0] len_n,
+    input  wire [ `OZP_LEN_W-1:0] len_p,
+    input  wire [ `OZP_LEN_W-1:0] len_q,
+    input  wire [            3:0] squares_n,
+    input  wire [            3:0] squares_p,
+    input  wire [            3:0] squares_q,
+    input  wire [ `OZP_LEN_W-1:0] odd_n,
+    input  wire [ `OZP_LEN_W-1:0] odd_p,
+    input  wire [ `OZP_LEN_W-1:0] odd_q,
+    input  wire [            6:0] chunks_p,
+    input  wire [            6:0] chunks_q,
+    input  wire [            6:0] chunks_g,
+    input  wire [`OZP_BITS_W-1:0] e_bits,
+    input  wire [      POS_W-1:0] top_index_p,
+    input  wire [      POS_W-1:0] top_pos_p,
+    input  wire [      POS_W-1:0] top_index_q,
+    input  wire [      POS_W-1:0] top_pos_q,
+    input  wire [      POS_W-1:0] top_index_e,
+    input  wire [      POS_W-1:0] top_pos_e,
+
+    // ALU
+    output wire                      alu_req,
+    output reg  [ `OZP_ALU_OP_W-1:0] alu_op,
+    output reg  [    `OZP_LEN_W-1:0] alu_len,
+    output reg  [`OZP_ALU_ARG_W-1:0] alu_arg,
+    output reg  [  `OZP_BANK_AW:0]   alu_x,
+    output reg  [  `OZP_BANK_AW:0]   alu_y,
+    output reg  [  `OZP_BANK_AW:0]   alu_m,
+    output reg  [  `OZP_BANK_AW:0]   alu_dst,
+    input  wire                      alu_taken,
+    input  wire                      alu_rsp,
+    input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
+
+    // CHAIN ENGINES
+    output wire [            1:0] eng_go,
+    input  wire [            1:0] eng_busy,
+    output reg  [            2:0] kind,
+    output reg                    r2n_chain,
+    output reg  [ `OZP_WIN_W-1:0] chain_window,
+    output reg  [ `OZP_LEN_W-1:0] len,
+    output reg  [            3:0] squares,
+    output reg  [`OZP_BITS_W-1:0] x_bits,
+    output reg  [      POS_W-1:0] top_index,
+    output reg  [      POS_W-1:0] top_pos,
+    output reg  [ `OZP_BANK_AW:0] mod_addr,
+    output reg  [ `OZP_BANK_AW:0] np_addr,
+    output reg  [ `OZP_BANK_AW:0] seed_addr,
+    output reg  [ `OZP_BANK_AW:0] rsq_addr,
+    output reg  [ `OZP_BANK_AW:0] base_addr,
+    output reg  [ `OZP_BANK_AW:0] conv_addr,
+    output reg                    conv_keep,
+    output reg                    table_bank,
+    output reg  [ `OZP_BANK_AW:0] exp_addr,
+    output reg  [ `OZP_BANK_AW:0] prod_a0,
+    output reg  [ `OZP_BANK_AW:0] prod_b0,
+    output reg  [ `OZP_BANK_AW:0] prod_d0,
+    output reg  [ `OZP_BANK_AW:0] prod_a1,
+    output reg  [ `OZP_BANK_AW:0] prod_b1,
+    output reg  [ `OZP_BANK_AW:0] prod_d1,
+    output reg                    prod_two,
+    output reg                    prod_plain,
+    // the q exponent chain on the second engine
+    output wire [`OZP_BITS_W-1:0] q_x_bits,
+    output wire [      POS_W-1:0] q_top_index,
+    output wire [      POS_W-1:0] q_top_pos
+);
+
+  localparam BW = `OZP_BANK_AW;
+  localparam AW = `OZP_BANK_AW + 1;
+
+  // CHAIN KINDS
+  localparam [2:0] K_MODEXP = 3'd0;
+  localparam [2:0] K_HALF = 3'd2;
+  localparam [2:0] K_RSQ = 3'd3;
+  localparam [2:0] K_PROD = 3'd4;
+
+  // PROGRAM STEPS
+  localparam C_IDLE = 5'd0;
+  localparam C_NP_P = 5'd1;
+  localparam C_NP_Q = 5'd2;
+  localparam C_NP_N = 5'd3;
+  localparam C_RDBL = 5'd4;
+  localparam C_RSQ = 5'd5;
+  localparam C_RFIN = 5'd6;
+  localparam C_HINIT = 5'd7;
+  localparam C_HTOP = 5'd8;
+  localparam C_HSTEP = 5'd9;
+  localparam C_HADD = 5'd10;
+  localparam C_EXP = 5'd11;
+  localparam C_FIN_P = 5'd12;
+  localparam C_FIN_Q = 5'd13;
+  localparam C_FIN_G = 5'd14;
+  localparam C_SUB = 5'd15;
+  localparam C_MUL_H = 5'd16;
+  localparam C_FIN_H = 5'd17;
+  localparam C_MUL_HQ = 5'd18;
+  localparam C_ADD_M = 5'd19;
+  localparam C_RDBL_N = 5'd20;
+  localparam C_VERIFY = 5'd21;
+  localparam C_FIN_V = 5'd22;
+  localparam C_CMP = 5'd23;
+  localparam C_END = 5'd24;
+
+  // STEP PHASES
+  localparam PH_ISSUE = 1'b0;
+  localparam PH_WAIT = 1'b1;
+
+  // REGION ADDRESSES ({bank, word})
+  localparam [AW-1:0] P_MOD = {1'b0, `OZP_RG_MOD};
+  localparam [AW-1:0] Q_MOD = {1'b1, `OZP_RG_MOD};
+  localparam [AW-1:0] P_NP = {1'b0, `OZP_RG_NPRIME};
+  localparam [AW-1:0] Q_NP = {1'b1, `OZP_RG_NPRIME};
+  localparam [AW-1:0] N_NP = {1'b0, 11'h421};
+  localparam [AW-1:0] P_EXP = {1'b0, `OZP_RG_EXP};
+  localparam [AW-1:0] N_MOD = {1'b0, `OZP_RG_BASE};
+  localparam [AW-1:0] E_EXP = {1'b1, `OZP_RG_BASE};
+  localparam [AW-1:0] C_VAL = {1'b0, `OZP_RG_TMP0};
+  localparam [AW-1:0] N_RSQ = {1'b1, `OZP_RG_TMP0};
+  localparam [AW-1:0] H_VAL = {1'b0, `OZP_RG_TMP1};
+  localparam [AW-1:0] M_VAL = {1'b1, `OZP_RG_TMP1};
+  localparam [AW-1:0] QINV = {1'b0, `OZP_RG_TMP2};
+  localparam [AW-1:0] MQ_VAL = {1'b1, `OZP_RG_TMP2};
+  localparam [BW-1:0] W_X = 11'h200;  // Horner M(acc, R^2)
+  localparam [BW-1:0] W_Y = 11'h280;  // Horner M(chunk, R^2)
+  localparam [BW-1:0] W_ACC = 11'h300;
+  localparam [BW-1:0] W_SEED = 11'h380;
+  localparam [BW-1:0] W_RAW = 11'h3c0;
+  localparam [BW-1:0] W_CONV = 11'h440;
+  localparam [AW-1:0] D_VAL = {1'b0, 11'h340};
+  localparam [AW-1:0] MPR_VAL = {1'b0, 11'h380};
+  localparam [AW-1:0] MQR_VAL = {1'b0, 11'h3c0};
+  localparam [AW-1:0] H_RAW = {1'b0, 11'h200};
+  localparam [AW-1:0] N_SEED = {1'b1, 11'h000};
+  localparam [AW-1:0] HQ_VAL = {1'b1, 11'h100};
+  localparam [AW-1:0] V_RAW = {1'b1, 11'h180};
+  localparam [AW-1:0] V_VAL = {1'b1, 11'h200};
+
+  reg  [           4:0] step_reg;
+  reg                   phase_reg;
+  reg                   half_reg;  // 0 p, 1 q
+  reg                   garner_reg;  // Horner steps of m_q over p
+  reg  [        BW-1:0] offset_reg;  // chunk offset
+  reg  [           6:0] left_reg;  // chunks still to add
+  reg                   equal_reg;
+  reg                   done_reg;
+  wire                  unused_flags = ^{alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1],
+                                         alu_rsp_flags[`OZP_AF_EQ-1:0]};
+
+  // Horner operands of the current reduction
+  wire                  bank;
+  wire [`OZP_LEN_W-1:0] hlen;
+  wire [        AW-1:0] h_mod;
+  wire [        AW-1:0] h_np;
+  wire [        AW-1:0] h_rsq;
+  wire [        AW-1:0] h_src;
+  wire [        AW-1:0] h_final;
+  wire [           6:0] h_chunks;
+  wire                  chain_step;
+  wire                  alu_step;
+  wire                  skip;
+
+  assign bank = half_reg & ~garner_reg;
+  assign hlen = bank ? len_q : len_p;
+  assign h_mod = bank ? Q_MOD : P_MOD;
+  assign h_np = bank ? Q_NP : P_NP;
+  assign h_rsq = {bank, `OZP_RG_RSQ};
+  assign h_src = garner_reg ? MQ_VAL : C_VAL;
+  assign h_final = garner_reg ? {1'b0, W_ACC} : {bank, 4'd0, hlen};
+  assign h_chunks = garner_reg ? chunks_g : (half_reg ? chunks_q : chunks_p);
+
+  assign chain_step = (step_reg == C_RSQ) | (step_reg == C_HTOP) | (step_reg == C_HSTEP) |
+      (step_reg == C_EXP) | (step_reg == C_MUL_H) | (step_reg == C_MUL_HQ) |
+      (step_reg == C_VERIFY);
+  assign alu_step = ~chain_step & (step_reg != C_IDLE) & (step_reg != C_HINIT) &
+      (step_reg != C_END) & ~skip;
+
+  // R^2 steps whose value was supplied are skipped
+  assign skip = (((step_reg == C_RDBL) | (step_reg == C_RSQ) | (step_reg == C_RFIN)) &
+                 (half_reg ? r2q : r2p)) | ((step_reg == C_RDBL_N) & r2n);
+
+  assign alu_req = alu_step & (phase_reg == PH_ISSUE) & ~stop;
+  assign eng_go = {(step_reg == C_EXP), chain_step} & {2{(phase_reg == PH_ISSUE) & ~stop & ~skip}};
+  assign done = done_reg;
+  assign verified = equal_reg;
+  assign q_x_bits = {len_q - 1'b1, 6'd0};
+  assign q_top_index = top_index_q;
+  assign q_top_pos = top_pos_q;
+
+  // ALU OPERATIONS
+  always @(*) begin
+    alu_op  = `OZP_ALU_FINSUB;
+    alu_len = len_p;
+    alu_arg = {`OZP_ALU_ARG_W{1'b0}};
+    alu_x   = P_MOD;
+    alu_y   = P_MOD;
+    alu_m   = P_MOD;
+    alu_dst = P_NP;
+    case (step_reg)
+      C_NP_Q: begin
+        alu_op  = `OZP_ALU_NPRIME;
+        alu_len = len_q;
+        alu_m   = Q_MOD;
+        alu_dst = Q_NP;
+      end
+      C_NP_N: begin
+        alu_op  = `OZP_ALU_NPRIME;
+        alu_len = len_n;
+        alu_m   = N_MOD;
+        alu_dst = N_NP;
+      end
+      C_RDBL: begin
+        alu_op  = `OZP_ALU_RDBL;
+        alu_len = hlen;
+        alu_arg = 8'd128 + {1'b0, half_reg ? odd_q : odd_p};
+        alu_m   = h_mod;
+        alu_dst = {bank, W_SEED};
+      end
+      C_RFIN: begin
+        alu_len = hlen;
+        alu_x   = {bank, W_RAW};
+        alu_m   = h_mod;
+        alu_dst = h_rsq;
+      end
+      C_HADD: begin
+        alu_op  = `OZP_ALU_RADD;
+        alu_len = hlen;
+        alu_x   = {bank, W_X};
+        alu_y   = {bank, W_Y};
+        alu_m   = h_mod;
+        alu_dst = (left_reg == 7'd1) ? h_final : {bank, W_ACC};
+      end
+      C_FIN_P: begin
+        alu_x   = {1'b0, W_CONV};
+        alu_dst = MPR_VAL;
+      end
+      C_FIN_Q: begin
+        alu_len = len_q;
+        alu_x   = {1'b1, W_CONV};
+        alu_m   = Q_MOD;
+        alu_dst = MQ_VAL;
+      end
+      C_FIN_G: begin
+        alu_x   = {1'b0, W_ACC};
+        alu_dst = MQR_VAL;
+      end
+      C_SUB: begin
+        alu_op  = `OZP_ALU_MODSUB;
+        alu_x   = MPR_VAL;
+        alu_y   = MQR_VAL;
+        alu_dst = D_VAL;
+      end
+      C_FIN_H: begin
+        alu_x   = H_RAW;
+        alu_dst = H_VAL;
+      end
+      C_ADD_M: begin
+        alu_op  = `OZP_ALU_MODADD;
+        alu_len = len_n;
+        alu_x   = MQ_VAL;
+        alu_y   = HQ_VAL;
+        alu_m   = N_MOD;
+        alu_dst = M_VAL;
+      end
+      C_RDBL_N: begin
+        alu_op  = `OZP_ALU_RDBL;
+        alu_len = len_n;
+        alu_arg = 8'd128 + {1'b0, odd_n};
+        alu_m   = N_MOD;
+        alu_dst = N_SEED;
+      end
+      C_FIN_V: begin
+        alu_len = len_n;
+        alu_x   = V_RAW;
+        alu_m   = N_MOD;
+        alu_dst = V_VAL;
+      end
+      C_CMP: begin
+        alu_op  = `OZP_ALU_CMP;
+        alu_len = len_n;
+        alu_x   = V_VAL;
+        alu_m   = C_VAL;
+      end
+      default: begin
+        alu_op = `OZP_ALU_NPRIME;
+      end
+    endcase
+  end
+
+  // CHAIN SHAPE OF THE FIRST ENGINE
+  always @(*) begin
+    kind         = K_PROD;
+    r2n_chain    = 1'b1;
+    chain_window = window;
+    len          = hlen;
+    squares      = half_reg ? squares_q : squares_p;
+    x_bits       = {len_p - 1'b1, 6'd0};
+    top_index    = top_index_p;
+    top_pos      = top_pos_p;
+    mod_addr     = h_mod;
+    np_addr      = h_np;
+    seed_addr    = {bank, W_SEED};
+    rsq_addr     = h_rsq;
+    base_addr    = M_VAL;
+    conv_addr    = {1'b0, W_CONV};
+    conv_keep    = 1'b1;
+    table_bank   = 1'b0;
+    exp_addr     = P_EXP;
+    prod_a0      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
+    prod_b0      = h_rsq;
+    prod_d0      = (h_chunks == 7'd1) ? h_final : {bank, W_ACC};
+    prod_a1      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
+    prod_b1      = h_rsq;
+    prod_d1      = {bank, W_Y};
+    prod_two     = 1'b0;
+    prod_plain   = 1'b0;
+    case (step_reg)
+      C_RSQ: begin
+        kind     = K_RSQ;
+        rsq_addr = {bank, W_RAW};
+      end
+      C_HSTEP: begin
+        prod_a0  = h_rsq;
+        prod_b0  = {bank, W_ACC};
+        prod_d0  = {bank, W_X};
+        prod_two = 1'b1;
+      end
+      C_EXP: begin
+        kind       = K_HALF;
+        len        = len_p;
+        mod_addr   = P_MOD;
+        np_addr    = P_NP;
+        rsq_addr   = {1'b0, `OZP_RG_RSQ};
+        table_bank = 1'b0;
+      end
+      C_MUL_H: begin
+        prod_a0 = QINV;
+        prod_b0 = D_VAL;
+        prod_d0 = H_RAW;
+      end
+      C_MUL_HQ: begin
+        // the plain product covers h and q at the longer half length
+        len        = (len_p > len_q) ? len_p : len_q;
+        mod_addr   = Q_MOD;
+        np_addr    = Q_NP;
+        prod_a0    = H_VAL;
+        prod_b0    = Q_MOD;
+        prod_d0    = HQ_VAL;
+        prod_plain = 1'b1;
+      end
+      C_VERIFY: begin
+        kind         = K_MODEXP;
+        r2n_chain    = r2n;
+        chain_window = 3'd2;
+        len          = len_n;
+        squares      = squares_n;
+        x_bits       = e_bits;
+        top_index    = top_index_e;
+        top_pos      = top_pos_e;
+        mod_addr     = N_MOD;
+        np_addr      = N_NP;
+        seed_addr    = N_SEED;
+        rsq_addr     = N_RSQ;
+        conv_addr    = V_RAW;
+        conv_keep    = 1'b0;
+        exp_addr     = E_EXP;
+      end
+      default: begin
+        kind = K_PROD;
+      end
+    endcase
+  end
+
+  // PROGRAM
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg   <= C_IDLE;
+      phase_reg  <= PH_ISSUE;
+      half_reg   <= 1'b0;
+      garner_reg <= 1'b0;
+      offset_reg <= {BW{1'b0}};
+      left_reg   <= 7'd0;
+      equal_reg  <= 1'b0;
+      done_reg   <= 1'b0;
+    end else if (stop) begin
+      step_reg  <= C_IDLE;
+      phase_reg <= PH_ISSUE;
+      done_reg  <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      if (step_reg == C_IDLE) begin
+        if (go) begin
+          step_reg   <= C_NP_P;
+          phase_reg  <= PH_ISSUE;
+          half_reg   <= 1'b0;
+          garner_reg <= 1'b0;
+          equal_reg  <= 1'b0;
+        end
+      end else if (step_reg == C_HINIT) begin
+        // offset of the top chunk, (chunks - 1) L
+        if (left_reg == h_chunks) begin
+          step_reg <= C_HTOP;
+        end else begin
+          offset_reg <= offset_reg + {4'd0, hlen};
+          left_reg   <= left_reg + 1'b1;
+        end
+      end else if (step_reg == C_END) begin
+        done_reg <= 1'b1;
+        step_reg <= C_IDLE;
+      end else if (skip) begin
+        step_reg <= step_reg + 1'b1;
+      end else if (phase_reg == PH_ISSUE) begin
+        if ((alu_step && alu_taken) || chain_step) begin
+          phase_reg <= PH_WAIT;
+        end
+      end else if ((alu_step && alu_rsp) || (chain_step && (eng_busy == 2'b00))) begin
+        phase_reg <= PH_ISSUE;
+        step_reg  <= step_reg + 1'b1;
+        case (step_reg)
+          C_RFIN: begin
+            offset_reg <= {BW{1'b0}};
+            left_reg   <= 7'd1;
+            step_reg   <= C_HINIT;
+          end
+          C_HTOP, C_HADD: begin
+            if (left_reg == 7'd1) begin
+              // reduction done: next half, the exponent chains, or Garner
+              if (garner_reg) begin
+                step_reg <= C_FIN_G;
+              end else if (!half_reg) begin
+                half_reg <= 1'b1;
+                step_reg <= C_RDBL;
+              end else begin
+                step_reg <= C_EXP;
+              end
+            end else begin
+              offset_reg <= offset_reg - {4'd0, hlen};
+              left_reg   <= left_reg - 1'b1;
+              step_reg   <= C_HSTEP;
+            end
+          end
+          C_FIN_Q: begin
+            garner_reg <= 1'b1;
+            offset_reg <= {BW{1'b0}};
+            left_reg   <= 7'd1;
+            step_reg   <= C_HINIT;
+          end
+          C_CMP: begin
+            equal_reg <= alu_rsp_flags[`OZP_AF_EQ];
+          end
+          default: begin
+            step_reg <= step_reg + 1'b1;
+          end
+        endcase
+      end
+
+      // a skipped R^2 leads straight to the Horner steps
+      if (skip && (step_reg == C_RFIN)) begin
+        offset_reg <= {BW{1'b0}};
+        left_reg   <= 7'd1;
+        step_reg   <= C_HINIT;
+      end
+    end
+  end
+
+endmodule
