@@ -419,8 +419,8 @@ every region below is written by one step only.
      - Bank 1
    * - 0x000
      - TABLE
-     - entries 0 to 15, entry *i* at *i* L
-     - entries 16 to 31 (MODEXP), entry *i* at (*i* − 16) L
+     - entries 0 to 15 of a 32-entry table with s = 64, entry *i* at *i* L
+     - MODEXP table, entry *i* at *i* L (entries 16 to 31 at (*i* − 16) L with s = 64 and w = 5)
    * - 0x420
      - NPRIME
      - n' of N
@@ -603,6 +603,29 @@ MODEXP
 
 Window bits at or above n_X read as zero. Every step depends only on the sizes,
 so the products are P = 2^w + (W_X − 1)(w + 1) + 1, plus m without R2N.
+
+Table reads
+-----------
+
+The bank that a table read touches must never depend on the window value.
+Otherwise the read meets the job's own window reads and result writes on one
+bank for some values and not for others, and through the shared window reader
+and store ports the cycle counts of this job and of the jobs beside it would
+depend on the exponent. We keep every table in one bank:
+
+* MODEXP keeps its table in bank 1, away from X in bank 0. A table of 32
+  entries of 65 words does not fit one bank, so with s = 64 and w = 5 entries
+  16 to 31 go to bank 1 and entries 0 to 15 stay in bank 0. That case still
+  reads a bank chosen by the top window bit.
+* Each CRT half keeps its table in its own bank, the same bank as its exponent,
+  and the verification table is in bank 0. Its exponent e is public.
+* The MULTIEXP table is in bank 0.
+
+Every multiply by a table entry loads its A stage from the store while the
+squarings before it run. The slot takes the command as soon as its queue has
+room, so the load starts at least one product ahead of its use. A product lasts
+at least 4 L cycles, and an L-word stage load waits at most five cycles per word
+for the bank, so with w = 1 the slack is not enough to rule out a stall.
 
 MODMUL
 ------

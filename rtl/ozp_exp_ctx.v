@@ -195,6 +195,7 @@ module ozp_exp_ctx #(
   reg [LW-1:0] p_odd_reg;
   reg [3:0] q_squares_reg;
   reg [LW-1:0] q_odd_reg;
+  reg table_split_reg;  // MODEXP table of 32 entries of 65 words over both banks
 
   // outstanding work
   reg [3:0] ld_count_reg;
@@ -715,8 +716,8 @@ module ozp_exp_ctx #(
       .base_b_addr  (A_BASE_B[AW-1:0]),
       .conv_addr    (crt_reg ? crt_conv : A_TMP1[AW-1:0]),
       .conv_keep    (crt_reg & crt_conv_keep),
-      .table_bank   (crt_reg & crt_table_bank),
-      .table_split  (~crt_reg),
+      .table_bank   (crt_reg ? crt_table_bank : ~table_split_reg),
+      .table_split  (~crt_reg & table_split_reg),
       .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
       .prod_a0      (crt_a0),
       .prod_b0      (crt_b0),
@@ -1081,6 +1082,7 @@ module ozp_exp_ctx #(
       p_odd_reg     <= {LW{1'b0}};
       q_squares_reg <= 4'd0;
       q_odd_reg     <= {LW{1'b0}};
+      table_split_reg <= 1'b0;
     end else if (state_reg == S_DECODE) begin
       // sizes are clamped so that a rejected job still gives a small bound
       run_reg <= run_check;
@@ -1113,6 +1115,9 @@ module ozp_exp_ctx #(
       p_odd_reg <= len_p_field >> trailing_p;
       q_squares_reg <= 4'd6 + {1'b0, trailing_q};
       q_odd_reg <= len_q_field >> trailing_q;
+      // Every table read of a job must touch the same bank whatever the window
+      // value, so the MODEXP table is kept whole in bank 1 when it fits.
+      table_split_reg <= (window_field_reg == 8'd5) && (n_words_reg == 16'd64);
     end
   end
 
