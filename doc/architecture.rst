@@ -530,8 +530,8 @@ bank 0 at 0x680 + *j* L_h, and those of m_q from bank 1 at 0x780 + *j* L_p.
 Both values have at most 64 words, so every chunk ends below 97 words into its
 region.
 
-MULTIEXP keeps its joint table of up to 16 entries of L words in bank 0 at
-*i* L. FOLD adds c and k at 0x422 and 0x423 of bank 0 and a plain product of
+MULTIEXP keeps its joint table of up to 16 entries of L words in bank 1 at
+*i* L, below Y. FOLD adds c and k at 0x422 and 0x423 of bank 0 and a plain product of
 2 L words at 0x680 of bank 1.
 
 Montgomery array
@@ -619,7 +619,7 @@ depend on the exponent. We keep every table in one bank:
   reads a bank chosen by the top window bit.
 * Each CRT half keeps its table in its own bank, the same bank as its exponent,
   and the verification table is in bank 0. Its exponent e is public.
-* The MULTIEXP table is in bank 0.
+* The MULTIEXP table is in bank 1, with Y, and X is in bank 0.
 
 Every multiply by a table entry loads its A stage from the store while the
 squarings before it run. The slot takes the command as soon as its queue has
@@ -682,15 +682,19 @@ MULTIEXP
 
 Let v = min(w, 2) and W = ceil(max(n_X, n_Y) / v). The shorter exponent is
 padded with zero bits. The joint table holds A^i·B^j at entry i + 2^v j for i
-and j below 2^v, all 4^v entries in bank 0.
+and j below 2^v, all 4^v entries in bank 1.
 
 1. Load N, A, B, X and Y (X in bank 0 EXP, Y in bank 1 EXP) and R² with R2N.
 2. Checks: CHECK N, CHECK X, CHECK Y, CMP A < N, CMP B < N, NPRIME.
 3. R² as in MODEXP.
-4. Table: T0 = M(R², 1), then A·R and B·R from R² and the bases. With v = 2,
-   A²R, A³R, B²R and B³R, and the nine mixed entries M(T[i], T[2^v j]).
+4. Table: T1 = M(R², A), T0 = M(R², 1) and T[2^v] = M(R², B), with R² kept
+   in the A stage. With v = 2, T2 = M(T1, T1), T3 = M(T1, T2), T8 and T12 the
+   same way from T4. Then each row j ≥ 1 starts with M(T1, T[2^v j]) from the
+   stages (fenced) and continues with M(T1, PREV) up to i = 2^v − 1.
 5. Exponent: per window one X window and one Y window, both read at the same
-   bit position, v squarings and one multiply by T[x_j + 2^v y_j].
+   bit position, v squarings and one multiply by T[x_j + 2^v y_j]. Window bits
+   at or above an exponent's own length read as zero, including whole windows
+   of the shorter exponent.
 6. Conversion, FINSUB and result store as in MODEXP.
 
 P = 4^v + (W − 1)(v + 1) + 1, plus m without R2N.

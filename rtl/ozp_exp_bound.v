@@ -10,6 +10,7 @@ module ozp_exp_bound #(
     input  wire                   start,
     input  wire                   run,        // job runs a program
     input  wire                   modexp,
+    input  wire                   multi,      // MULTIEXP, window v
     input  wire                   crt,
     input  wire                   r2n,
     input  wire                   r2p,
@@ -17,6 +18,7 @@ module ozp_exp_bound #(
     input  wire [ `OZP_WIN_W-1:0] window,
     input  wire [`OZP_BITS_W-1:0] x_bits,     // X, or 64 P_WORDS for CRT
     input  wire [`OZP_BITS_W-1:0] e_bits,
+    input  wire [`OZP_BITS_W-1:0] y_bits,     // MULTIEXP Y
     input  wire [ `OZP_LEN_W-1:0] words,      // s
     input  wire [ `OZP_LEN_W-1:0] p_words,
     input  wire [ `OZP_LEN_W-1:0] q_words,
@@ -43,6 +45,7 @@ module ozp_exp_bound #(
   localparam CNT_W = 5;
   localparam RECIP_SHIFT = 14;
   localparam [15:0] MODEXP_ALU_OPS = 16'd5;  // CHECK, CHECK or CMP, CMP, NPRIME, FINSUB
+  localparam [15:0] MULTIEXP_ALU_OPS = 16'd7;  // two more CHECK or CMP
   localparam [15:0] CRT_ALU_OPS = 16'd15;  // 18 less the three RADD counted with the chunks
   localparam [BOUND_W-1:0] FIXED = 32'd4096;
 
@@ -100,6 +103,7 @@ module ozp_exp_bound #(
   wire [ `OZP_LEN_W-1:0] len_b;
   wire [ `OZP_LEN_W-1:0] x_words;
   wire [ `OZP_LEN_W-1:0] e_words;
+  wire [ `OZP_LEN_W-1:0] y_words;
   wire [           15:0] table_size;
   wire [           15:0] products_n;
   wire [           15:0] products_p;
@@ -115,14 +119,15 @@ module ozp_exp_bound #(
   assign len_q = q_words + 1'b1;
   assign len_b = (p_words > q_words) ? len_p : len_q;
   assign x_words = x_bits[`OZP_BITS_W-1:6] + {6'd0, (x_bits[5:0] != 6'd0)};
+  assign y_words = y_bits[`OZP_BITS_W-1:6] + {6'd0, (y_bits[5:0] != 6'd0)};
   assign e_words = e_bits[`OZP_BITS_W-1:6] + {6'd0, (e_bits[5:0] != 6'd0)};
-  assign table_size = 16'd1 << window;
+  assign table_size = multi ? 16'd1 << {window, 1'b0} : 16'd1 << window;
   assign ti_e = e_bits[POS_W:1] - {{(POS_W - 1) {1'b0}}, ~e_bits[0]};
 
   // products of each length
   assign products_n = !run ? 16'd0 :
       (crt ? 16'd5 + {3'd0, ti_e, 1'b0} + {4'd0, ti_e} :
-       modexp ? table_size + {1'b0, tw_a_reg} + {4'd0, ti_a_reg} + 16'd1 : 16'd2) +
+       (modexp | multi) ? table_size + {1'b0, tw_a_reg} + {4'd0, ti_a_reg} + 16'd1 : 16'd2) +
       (r2n ? 16'd0 : {12'd0, squares_n});
   assign products_p = !(run && crt) ? 16'd0 :
       {8'd0, chunks_p_reg, 1'b0} + table_size + {1'b0, tw_a_reg} + {4'd0, ti_a_reg} - 16'd1 +
@@ -135,7 +140,7 @@ module ozp_exp_bound #(
   assign alu_units = !run ? 16'd0 :
       (crt ? CRT_ALU_OPS + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
        (r2p ? 16'd0 : 16'd130 + {9'd0, odd_p}) + (r2q ? 16'd0 : 16'd130 + {9'd0, odd_q}) :
-       MODEXP_ALU_OPS) +
+       multi ? MULTIEXP_ALU_OPS : MODEXP_ALU_OPS) +
       (r2n ? 16'd0 : 16'd129 + {9'd0, odd_n});
 
   assign chains = !(run && crt) ? 16'd1 :
@@ -146,7 +151,9 @@ module ozp_exp_bound #(
       (crt ? {4'd0, len_p, 1'b0} + {5'd0, p_words} + {5'd0, len_q} +
        {5'd0, q_words} + {4'd0, len_n, 1'b0} + {5'd0, e_words} +
        (r2p ? {5'd0, len_p} : 12'd0) + (r2q ? {5'd0, len_q} : 12'd0) :
-       modexp ? {4'd0, len_n, 1'b0} + {5'd0, x_words} : {4'd0, len_n, 1'b0} + {5'd0, len_n}) +
+       modexp ? {4'd0, len_n, 1'b0} + {5'd0, x_words} :
+       multi ? {4'd0, len_n, 1'b0} + {5'd0, len_n} + {5'd0, x_words} + {5'd0, y_words} :
+       {4'd0, len_n, 1'b0} + {5'd0, len_n}) +
       (r2n ? {5'd0, len_n} : 12'd0) + {5'd0, words};
 
   // floor(y / w) = (y * recip) >> 14 for y below 4096

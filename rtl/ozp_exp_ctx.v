@@ -117,11 +117,13 @@ module ozp_exp_ctx #(
   localparam [2:0] K_MODEXP = 3'd0;
   localparam [2:0] K_MODMUL = 3'd1;
   localparam [2:0] K_HALF = 3'd2;
+  localparam [2:0] K_MULTI = 3'd5;
 
   // STORE ADDRESSES
   localparam [SW-1:0] A_MOD = {CTX, 1'b0, `OZP_RG_MOD};
   localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
   localparam [SW-1:0] A_EXP = {CTX, 1'b0, `OZP_RG_EXP};
+  localparam [SW-1:0] A_EXP_Y = {CTX, 1'b1, `OZP_RG_EXP};
   localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
   localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
   localparam [SW-1:0] A_BASE_B = {CTX, 1'b1, `OZP_RG_BASE};
@@ -174,6 +176,7 @@ module ozp_exp_ctx #(
   // job parameters
   reg run_reg;
   reg modexp_reg;
+  reg multi_reg;
   reg crt_reg;
   reg r2n_reg;
   reg r2p_reg;
@@ -186,6 +189,10 @@ module ozp_exp_ctx #(
   reg [`OZP_BITS_W-1:0] x_len_reg;  // X_BITS, or 64 P_WORDS for CRT
   reg [LW-1:0] x_words_reg;
   reg [9:0] x_bytes_reg;
+  reg [`OZP_BITS_W-1:0] x_exp_bits_reg;  // X_BITS for the window masks
+  reg [`OZP_BITS_W-1:0] y_len_reg;
+  reg [LW-1:0] y_words_reg;
+  reg [9:0] y_bytes_reg;
   reg [`OZP_BITS_W-1:0] e_len_reg;
   reg [LW-1:0] e_words_reg;
   reg [9:0] e_bytes_reg;
@@ -288,9 +295,8 @@ module ozp_exp_ctx #(
   wire [POS_W-1:0] crt_q_top_index;
   wire [POS_W-1:0] crt_q_top_pos;
 
-  // The tag goes back through the ring manager, and B, Y and the FOLD flag
-  // belong to programs that are not built.
-  wire unused_desc = ^{job_desc[`OZP_D_TAG], y_bits_reg, alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1]};
+  // The tag goes back through the ring manager.
+  wire unused_desc = ^{job_desc[`OZP_D_TAG], alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1]};
 
   // DESCRIPTOR CHECKS 1 AND 2
   always @(*) begin
@@ -320,13 +326,13 @@ module ozp_exp_ctx #(
       end
     endcase
 
-    // MULTIEXP and FOLD pass checks 1 and 2 but have no program yet
+    // FOLD passes checks 1 and 2 but has no program yet
     run_check = 1'b0;
     if (opcode_bad) begin
       check_status = `OZP_ST_BAD_OPCODE;
     end else if (window_bad || size_bad) begin
       check_status = `OZP_ST_BAD_SIZE;
-    end else if ((opcode_reg == `OZP_OP_MULTIEXP) || flags_reg[`OZP_FLAG_FOLD]) begin
+    end else if (flags_reg[`OZP_FLAG_FOLD]) begin
       check_status = `OZP_ST_BAD_OPCODE;
     end else begin
       check_status = `OZP_ST_OK;
@@ -367,6 +373,7 @@ module ozp_exp_ctx #(
       .start      (state_reg == S_PREP),
       .run        (run_reg),
       .modexp     (modexp_reg),
+      .multi      (multi_reg),
       .crt        (crt_reg),
       .r2n        (r2n_reg),
       .r2p        (r2p_reg),
@@ -374,6 +381,7 @@ module ozp_exp_ctx #(
       .window     (window_reg),
       .x_bits     (x_len_reg),
       .e_bits     (e_len_reg),
+      .y_bits     (y_len_reg),
       .words      (words_reg),
       .p_words    (p_len_reg - 1'b1),
       .q_words    (q_len_reg - 1'b1),
@@ -488,6 +496,21 @@ module ozp_exp_ctx #(
           end
         end
         4'd3: begin
+          // X of MULTIEXP after B
+          ld_haddr  = ptr_x_reg;
+          ld_bytes  = x_bytes_reg;
+          ld_dst    = A_EXP;
+          ld_words  = x_words_reg;
+          ld_enable = multi_reg;
+        end
+        4'd4: begin
+          ld_haddr  = ptr_y_reg;
+          ld_bytes  = y_bytes_reg;
+          ld_dst    = A_EXP_Y;
+          ld_words  = y_words_reg;
+          ld_enable = multi_reg;
+        end
+        4'd5: begin
           ld_haddr  = ptr_r2n_reg;
           ld_dst    = A_RSQ;
           ld_enable = r2n_reg;
@@ -496,7 +519,7 @@ module ozp_exp_ctx #(
           ld_haddr = ptr_n_reg;
         end
       endcase
-      ld_last = (ld_index_reg == 4'd3);
+      ld_last = (ld_index_reg == 4'd5);
     end
   end
 
@@ -566,6 +589,38 @@ module ozp_exp_ctx #(
           alu_m  = A_N;
         end
       endcase
+    end else if (multi_reg) begin
+      // N, X, Y, A < N, B < N, n'
+      check_last = (alu_index_reg == 3'd5);
+      case (alu_index_reg)
+        3'd0: begin
+          alu_len = words_reg;
+        end
+        3'd1: begin
+          alu_len        = x_words_reg;
+          alu_arg        = {2'd0, x_exp_bits_reg[5:0]};
+          alu_x          = A_EXP;
+          check_exponent = 1'b1;
+        end
+        3'd2: begin
+          alu_len        = y_words_reg;
+          alu_arg        = {2'd0, y_len_reg[5:0]};
+          alu_x          = A_EXP_Y;
+          check_exponent = 1'b1;
+        end
+        3'd3: begin
+          alu_op = `OZP_ALU_CMP;
+          alu_x  = A_BASE_A;
+        end
+        3'd4: begin
+          alu_op = `OZP_ALU_CMP;
+          alu_x  = A_BASE_B;
+        end
+        default: begin
+          alu_op  = `OZP_ALU_NPRIME;
+          alu_dst = A_NPRIME;
+        end
+      endcase
     end else begin
       check_last = (alu_index_reg == 3'd3);
       case (alu_index_reg)
@@ -575,7 +630,7 @@ module ozp_exp_ctx #(
         3'd1: begin
           if (modexp_reg) begin
             alu_len        = x_words_reg;
-            alu_arg        = {2'd0, x_len_reg[5:0]};
+            alu_arg        = {2'd0, x_exp_bits_reg[5:0]};
             alu_x          = A_EXP;
             check_exponent = 1'b1;
           end else begin
@@ -700,12 +755,13 @@ module ozp_exp_ctx #(
       .busy         (eng_busy[0]),
       .slot_wait    (eng_slot_wait[0]),
       .drained      (eng_drained[0]),
-      .kind         (crt_reg ? crt_kind : (modexp_reg ? K_MODEXP : K_MODMUL)),
+      .kind         (crt_reg ? crt_kind : multi_reg ? K_MULTI : modexp_reg ? K_MODEXP : K_MODMUL),
       .r2n          (crt_reg ? crt_r2n : r2n_reg),
       .window       (crt_reg ? crt_window : window_reg),
       .len          (crt_reg ? crt_len : len_reg),
       .squares      (crt_reg ? crt_squares : squares_reg),
-      .x_bits       (crt_reg ? crt_x_bits : x_len_reg),
+      .x_bits       (crt_reg ? crt_x_bits : x_exp_bits_reg),
+      .y_bits       (y_len_reg),
       .top_index    (crt_reg ? crt_top_index : top_index),
       .top_pos      (crt_reg ? crt_top_pos : top_pos),
       .mod_addr     (crt_reg ? crt_mod : A_MOD[AW-1:0]),
@@ -719,6 +775,7 @@ module ozp_exp_ctx #(
       .table_bank   (crt_reg ? crt_table_bank : ~table_split_reg),
       .table_split  (~crt_reg & table_split_reg),
       .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
+      .exp_b_addr   (A_EXP_Y[AW-1:0]),
       .prod_a0      (crt_a0),
       .prod_b0      (crt_b0),
       .prod_d0      (crt_d0),
@@ -762,6 +819,7 @@ module ozp_exp_ctx #(
       .len          (q_len_reg),
       .squares      (q_squares_reg),
       .x_bits       (crt_q_x_bits),
+      .y_bits       (crt_q_x_bits),
       .top_index    (crt_q_top_index),
       .top_pos      (crt_q_top_pos),
       .mod_addr     (A_Q[AW-1:0]),
@@ -775,6 +833,7 @@ module ozp_exp_ctx #(
       .table_bank   (1'b1),
       .table_split  (1'b0),
       .exp_addr     (A_DQ[AW-1:0]),
+      .exp_b_addr   (A_DQ[AW-1:0]),
       .prod_a0      (A_Q[AW-1:0]),
       .prod_b0      (A_Q[AW-1:0]),
       .prod_d0      (A_Q[AW-1:0]),
@@ -1071,6 +1130,11 @@ module ozp_exp_ctx #(
       p_len_reg     <= 7'd2;
       q_len_reg     <= 7'd2;
       x_len_reg     <= {`OZP_BITS_W{1'b0}};
+      x_exp_bits_reg <= 13'd1;
+      y_len_reg     <= 13'd1;
+      y_words_reg   <= 7'd1;
+      y_bytes_reg   <= 10'd1;
+      multi_reg     <= 1'b0;
       x_words_reg   <= {LW{1'b0}};
       x_bytes_reg   <= 10'd0;
       e_len_reg     <= 13'd1;
@@ -1091,7 +1155,14 @@ module ozp_exp_ctx #(
       r2n_reg <= flags_reg[`OZP_FLAG_R2N];
       r2p_reg <= flags_reg[`OZP_FLAG_R2P];
       r2q_reg <= flags_reg[`OZP_FLAG_R2Q];
-      window_reg <= window_bad ? 3'd1 : window_field_reg[`OZP_WIN_W-1:0];
+      if (window_bad) begin
+        window_reg <= 3'd1;
+      end else if ((opcode_reg == `OZP_OP_MULTIEXP) && (window_field_reg > 8'd2)) begin
+        // v = min(w, 2) for the joint table
+        window_reg <= 3'd2;
+      end else begin
+        window_reg <= window_field_reg[`OZP_WIN_W-1:0];
+      end
       words_reg <= run_check ? n_words_reg[LW-1:0] : 7'd1;
       len_reg <= run_check ? len_n_field : 7'd2;
       p_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_p_field : 7'd2;
@@ -1100,9 +1171,18 @@ module ozp_exp_ctx #(
         x_len_reg <= {p_words_reg[LW-1:0], 6'd0};
       end else if (run_check && (opcode_reg == `OZP_OP_MODEXP)) begin
         x_len_reg <= x_bits_reg[`OZP_BITS_W-1:0];
+      end else if (run_check && (opcode_reg == `OZP_OP_MULTIEXP)) begin
+        // the shorter exponent is padded to the longer
+        x_len_reg <= (x_bits_reg > y_bits_reg) ? x_bits_reg[`OZP_BITS_W-1:0] :
+            y_bits_reg[`OZP_BITS_W-1:0];
       end else begin
         x_len_reg <= 13'd1;
       end
+      x_exp_bits_reg <= x_bits_reg[`OZP_BITS_W-1:0];
+      y_len_reg <= y_bits_reg[`OZP_BITS_W-1:0];
+      y_words_reg <= y_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (y_bits_reg[5:0] != 6'd0)};
+      y_bytes_reg <= y_bits_reg[12:3] + {9'd0, (y_bits_reg[2:0] != 3'd0)};
+      multi_reg <= run_check && (opcode_reg == `OZP_OP_MULTIEXP);
       x_words_reg <= x_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (x_bits_reg[5:0] != 6'd0)};
       x_bytes_reg <= x_bits_reg[12:3] + {9'd0, (x_bits_reg[2:0] != 3'd0)};
       e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ?
@@ -1117,7 +1197,8 @@ module ozp_exp_ctx #(
       q_odd_reg <= len_q_field >> trailing_q;
       // Every table read of a job must touch the same bank whatever the window
       // value, so the MODEXP table is kept whole in bank 1 when it fits.
-      table_split_reg <= (window_field_reg == 8'd5) && (n_words_reg == 16'd64);
+      table_split_reg <= (window_field_reg == 8'd5) && (n_words_reg == 16'd64) &&
+          (opcode_reg == `OZP_OP_MODEXP);
     end
   end
 

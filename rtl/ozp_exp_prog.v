@@ -16,6 +16,7 @@ module ozp_exp_prog #(
     input wire [ `OZP_LEN_W-1:0] len,
     input wire [            3:0] squares,
     input wire [`OZP_BITS_W-1:0] x_bits,
+    input wire [`OZP_BITS_W-1:0] y_bits,     // MULTIEXP Y
     input wire [      POS_W-1:0] top_index,
     input wire [      POS_W-1:0] top_pos,
 
@@ -31,6 +32,7 @@ module ozp_exp_prog #(
     input wire                  table_bank,
     input wire                  table_split, // entries 16 to 31 in bank 1
     input wire [`OZP_BANK_AW:0] exp_addr,
+    input wire [`OZP_BANK_AW:0] exp_b_addr,  // MULTIEXP Y
     input wire [`OZP_BANK_AW:0] prod_a0,
     input wire [`OZP_BANK_AW:0] prod_b0,
     input wire [`OZP_BANK_AW:0] prod_d0,
@@ -60,21 +62,30 @@ module ozp_exp_prog #(
   localparam SW = `OZP_SADDR_W;
 
   // CHAIN PHASES
-  localparam CP_START = 4'd0;
-  localparam CP_RSQ = 4'd1;
-  localparam CP_MM1 = 4'd2;
-  localparam CP_MM2 = 4'd3;
-  localparam CP_T1 = 4'd4;
-  localparam CP_T0 = 4'd5;
-  localparam CP_T2 = 4'd6;
-  localparam CP_TI = 4'd7;
-  localparam CP_FIRST = 4'd8;
-  localparam CP_EXP = 4'd9;
-  localparam CP_CONV = 4'd10;
-  localparam CP_END = 4'd11;
-  localparam CP_T0H = 4'd12;
-  localparam CP_P0 = 4'd13;
-  localparam CP_P1 = 4'd14;
+  localparam CP_START = 5'd0;
+  localparam CP_RSQ = 5'd1;
+  localparam CP_MM1 = 5'd2;
+  localparam CP_MM2 = 5'd3;
+  localparam CP_T1 = 5'd4;
+  localparam CP_T0 = 5'd5;
+  localparam CP_T2 = 5'd6;
+  localparam CP_TI = 5'd7;
+  localparam CP_FIRST = 5'd8;
+  localparam CP_EXP = 5'd9;
+  localparam CP_CONV = 5'd10;
+  localparam CP_END = 5'd11;
+  localparam CP_T0H = 5'd12;
+  localparam CP_P0 = 5'd13;
+  localparam CP_P1 = 5'd14;
+  localparam CP_MA = 5'd15;  // joint table: A R, 1, B R, powers, mixed rows
+  localparam CP_M0 = 5'd16;
+  localparam CP_MB = 5'd17;
+  localparam CP_MA2 = 5'd18;
+  localparam CP_MA3 = 5'd19;
+  localparam CP_MB2 = 5'd20;
+  localparam CP_MB3 = 5'd21;
+  localparam CP_MX0 = 5'd22;
+  localparam CP_MXI = 5'd23;
 
   // WINDOW FETCH STATES
   localparam WF_IDLE = 2'd0;
@@ -87,6 +98,7 @@ module ozp_exp_prog #(
   localparam [2:0] K_HALF = 3'd2;  // exponent chain on a base already times R
   localparam [2:0] K_RSQ = 3'd3;  // R^2 squarings alone
   localparam [2:0] K_PROD = 3'd4;  // one or two products from the store
+  localparam [2:0] K_MULTI = 3'd5;  // two-base exponent chain, window v
 
   // STORE ADDRESSES
   wire [SW-1:0] a_mod = {CTX, mod_addr};
@@ -98,27 +110,38 @@ module ozp_exp_prog #(
   wire [SW-1:0] a_conv = {CTX, conv_addr};
   wire [SW-1:0] a_entry0 = {CTX, table_bank, {BW{1'b0}}};
   wire [SW-1:0] a_entry1 = {CTX, table_bank, 4'd0, len};
-  wire          windowed = (kind == K_MODEXP) | (kind == K_HALF);
+  wire          windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI);
+  wire          multi = (kind == K_MULTI);
+  wire [BW-1:0] len_1 = {4'd0, len};
+  wire [BW-1:0] len_2 = {3'd0, len, 1'b0};
+  wire [BW-1:0] len_4 = {2'd0, len, 2'b0};
+  wire [BW-1:0] row_step = (window == 3'd2) ? len_4 : len_2;  // 2^v L
 
   // CHAIN PROGRAM STATE
-  reg  [             3:0] phase_reg;
+  reg  [             4:0] phase_reg;
   reg  [             3:0] rsq_left_reg;
   reg  [             4:0] entry_reg;
   reg                     entry_bank_reg;
   reg  [          BW-1:0] entry_word_reg;
   reg  [  `OZP_WIN_W-1:0] square_left_reg;
+  reg  [          BW-1:0] row_word_reg;  // j 2^v L of the mixed row
+  reg  [             1:0] row_reg;
+  reg  [             1:0] column_reg;
   reg  [       POS_W-1:0] mult_left_reg;
 
   // WINDOW FETCH AND QUEUE STATE
   reg  [             1:0] fetch_state_reg;
   reg  [         POS_W:0] fetch_left_reg;
   reg  [       POS_W-1:0] fetch_pos_reg;
+  reg                     fetch_y_reg;  // MULTIEXP: X window held, Y window next
+  reg  [             1:0] x_part_reg;
   reg  [             1:0] queue_count_reg;
   reg  [            BW:0] queue0_reg;  // {bank, word} of a table entry
   reg  [            BW:0] queue1_reg;
 
   reg  [`OZP_MAX_WIN-1:0] window_mask;
   reg  [`OZP_MAX_WIN-1:0] window_value;
+  reg  [`OZP_MAX_WIN-1:0] masked_bits;
   reg  [            BW:0] entry_addr;
   reg  [             1:0] a_src;
   reg  [             1:0] b_src;
@@ -128,32 +151,45 @@ module ozp_exp_prog #(
   reg                     dst_en;
   reg                     last;
   reg                     plain;
-  reg  [             3:0] after_rsq;
-  reg  [             3:0] after_table;
+  reg  [             4:0] after_rsq;
+  reg  [             4:0] after_table;
   reg                     fence;
   reg                     needs_window;
   wire                    cmd_fire;
   wire                    queue_pop;
   wire                    queue_push;
-  wire [ `OZP_BITS_W-1:0] fetch_room;
+  wire [   `OZP_BITS_W:0] fetch_room;
   wire [          SW-1:0] head_addr;
 
   // WINDOW FETCH
   // Bits at or above X_BITS are masked here, so the top window of a short
   // exponent reads zero whatever the string holds above its stated length.
-  assign fetch_room = x_bits - {1'b0, fetch_pos_reg};
+  // The shorter MULTIEXP exponent has windows wholly above its length, where
+  // the difference goes negative and every bit reads as zero.
+  assign fetch_room = {1'b0, fetch_y_reg ? y_bits : x_bits} - {2'b0, fetch_pos_reg};
   assign win_req    = (fetch_state_reg == WF_REQ) & ~stop;
   assign win_pos    = fetch_pos_reg;
-  assign win_base   = exp_addr;
+  assign win_base   = fetch_y_reg ? exp_b_addr : exp_addr;
 
   always @(*) begin
     window_mask = 5'b00000;
-    if ((window > 3'd0) && (fetch_room > 13'd0)) window_mask[0] = 1'b1;
-    if ((window > 3'd1) && (fetch_room > 13'd1)) window_mask[1] = 1'b1;
-    if ((window > 3'd2) && (fetch_room > 13'd2)) window_mask[2] = 1'b1;
-    if ((window > 3'd3) && (fetch_room > 13'd3)) window_mask[3] = 1'b1;
-    if ((window > 3'd4) && (fetch_room > 13'd4)) window_mask[4] = 1'b1;
-    window_value = win_bits & window_mask;
+    if (!fetch_room[`OZP_BITS_W]) begin
+      if ((window > 3'd0) && (fetch_room > 14'd0)) window_mask[0] = 1'b1;
+      if ((window > 3'd1) && (fetch_room > 14'd1)) window_mask[1] = 1'b1;
+      if ((window > 3'd2) && (fetch_room > 14'd2)) window_mask[2] = 1'b1;
+      if ((window > 3'd3) && (fetch_room > 14'd3)) window_mask[3] = 1'b1;
+      if ((window > 3'd4) && (fetch_room > 14'd4)) window_mask[4] = 1'b1;
+    end
+    masked_bits = win_bits & window_mask;
+
+    // joint entry x + 2^v y
+    if (!multi) begin
+      window_value = masked_bits;
+    end else if (window == 3'd2) begin
+      window_value = {1'b0, masked_bits[1:0], x_part_reg};
+    end else begin
+      window_value = {3'd0, masked_bits[0], x_part_reg[0]};
+    end
 
     // A split table keeps entry i in bank i[4] at word (i mod 16) L, a
     // single-bank table keeps it at word i L.
@@ -167,7 +203,7 @@ module ozp_exp_prog #(
     };
   end
 
-  assign queue_push = win_rsp;
+  assign queue_push = win_rsp & ~(multi & ~fetch_y_reg);
   assign head_addr  = {CTX, queue0_reg};
 
   // CHAIN COMMANDS
@@ -275,6 +311,58 @@ module ozp_exp_prog #(
           needs_window = 1'b1;
         end
       end
+      CP_MA: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = a_rsq;
+        b_addr   = a_base;
+        dst_en   = 1'b1;
+        dst_addr = a_entry1;
+        fence    = ~r2n;
+      end
+      CP_M0: begin
+        a_src    = `OZP_ASRC_KEEP;
+        b_src    = `OZP_BSRC_ONE;
+        dst_en   = 1'b1;
+        dst_addr = a_entry0;
+      end
+      CP_MB: begin
+        a_src    = `OZP_ASRC_KEEP;
+        b_src    = `OZP_BSRC_STAGE;
+        b_addr   = a_base_b;
+        dst_en   = 1'b1;
+        dst_addr = {CTX, table_bank, row_step};
+      end
+      CP_MA2, CP_MB2: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = (phase_reg == CP_MA2) ? a_entry1 : {CTX, table_bank, len_4};
+        b_addr   = a_addr;
+        dst_en   = 1'b1;
+        dst_addr = (phase_reg == CP_MA2) ? {CTX, table_bank, len_2} :
+            {CTX, table_bank, len_4 + len_4};
+        fence    = 1'b1;
+      end
+      CP_MA3, CP_MB3: begin
+        a_src    = `OZP_ASRC_KEEP;
+        dst_en   = 1'b1;
+        dst_addr = (phase_reg == CP_MA3) ? {CTX, table_bank, len_2 + len_1} :
+            {CTX, table_bank, len_4 + len_4 + len_4};
+      end
+      CP_MX0: begin
+        a_src    = `OZP_ASRC_STORE;
+        b_src    = `OZP_BSRC_STAGE;
+        a_addr   = a_entry1;
+        b_addr   = {CTX, table_bank, row_word_reg};
+        dst_en   = 1'b1;
+        dst_addr = {CTX, table_bank, row_word_reg + len_1};
+        fence    = 1'b1;
+      end
+      CP_MXI: begin
+        a_src    = `OZP_ASRC_KEEP;
+        dst_en   = 1'b1;
+        dst_addr = {CTX, table_bank, entry_word_reg};
+      end
       CP_P0: begin
         a_src    = `OZP_ASRC_STORE;
         b_src    = `OZP_BSRC_STAGE;
@@ -332,6 +420,7 @@ module ozp_exp_prog #(
       K_MODMUL: after_rsq = CP_MM1;
       K_HALF:   after_rsq = CP_T0H;
       K_PROD:   after_rsq = CP_P0;
+      K_MULTI:  after_rsq = CP_MA;
       default:  after_rsq = CP_END;
     endcase
     after_table = (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
@@ -347,7 +436,12 @@ module ozp_exp_prog #(
       entry_word_reg  <= {BW{1'b0}};
       square_left_reg <= 3'd0;
       mult_left_reg   <= {POS_W{1'b0}};
+      row_word_reg    <= {BW{1'b0}};
+      row_reg         <= 2'd1;
+      column_reg      <= 2'd2;
     end else if (start) begin
+      row_word_reg   <= (window == 3'd2) ? len_4 : len_2;
+      row_reg        <= 2'd1;
       phase_reg      <= CP_START;
       rsq_left_reg   <= squares;
       entry_reg      <= 5'd2;
@@ -407,6 +501,27 @@ module ozp_exp_prog #(
         CP_P0: begin
           phase_reg <= prod_two ? CP_P1 : CP_END;
         end
+        CP_MA:  phase_reg <= CP_M0;
+        CP_M0:  phase_reg <= CP_MB;
+        CP_MB:  phase_reg <= (window == 3'd2) ? CP_MA2 : CP_MX0;
+        CP_MA2: phase_reg <= CP_MA3;
+        CP_MA3: phase_reg <= CP_MB2;
+        CP_MB2: phase_reg <= CP_MB3;
+        CP_MB3: phase_reg <= CP_MX0;
+        CP_MX0: begin
+          entry_word_reg <= row_word_reg + len_2;
+          column_reg     <= 2'd2;
+          phase_reg      <= (window == 3'd2) ? CP_MXI : after_table;
+        end
+        CP_MXI: begin
+          entry_word_reg <= entry_word_reg + len_1;
+          column_reg     <= column_reg + 1'b1;
+          if (column_reg == 2'd3) begin
+            row_reg      <= row_reg + 1'b1;
+            row_word_reg <= row_word_reg + row_step;
+            phase_reg    <= (row_reg == 2'd3) ? after_table : CP_MX0;
+          end
+        end
         default: begin
           phase_reg <= CP_END;
         end
@@ -420,11 +535,15 @@ module ozp_exp_prog #(
       fetch_state_reg <= WF_IDLE;
       fetch_left_reg  <= {(POS_W + 1) {1'b0}};
       fetch_pos_reg   <= {POS_W{1'b0}};
+      fetch_y_reg     <= 1'b0;
+      x_part_reg      <= 2'd0;
       queue_count_reg <= 2'd0;
       queue0_reg      <= {(BW + 1) {1'b0}};
       queue1_reg      <= {(BW + 1) {1'b0}};
     end else begin
       if (start) begin
+        fetch_y_reg     <= 1'b0;
+        x_part_reg      <= 2'd0;
         fetch_left_reg  <= windowed ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
         fetch_pos_reg   <= top_pos;
         queue_count_reg <= 2'd0;
@@ -442,7 +561,13 @@ module ozp_exp_prog #(
             end
           end
           default: begin
-            if (win_rsp) begin
+            if (win_rsp && multi && !fetch_y_reg) begin
+              // the Y window at the same position follows at once
+              x_part_reg      <= masked_bits[1:0];
+              fetch_y_reg     <= 1'b1;
+              fetch_state_reg <= WF_REQ;
+            end else if (win_rsp) begin
+              fetch_y_reg     <= 1'b0;
               fetch_state_reg <= WF_IDLE;
               fetch_left_reg  <= fetch_left_reg - 1'b1;
               fetch_pos_reg   <= fetch_pos_reg - {{(POS_W - `OZP_WIN_W) {1'b0}}, window};
