@@ -75,13 +75,15 @@ module ozp_exp_slots #(
   );
 
   // FLUSH
-  // A flush waits until the command register is empty, so that no offered
-  // command is ever withdrawn. It is kept apart from the command routing
-  // because the array's cmd_ready depends on flush in the same cycle.
+  // A flush never waits for the command register, because a chain that has
+  // stopped taking commands must still be flushed. The offered command is
+  // withdrawn in the flush cycle, as the slot's command channel allows. The
+  // flush is kept apart from the command routing because the array's
+  // cmd_ready depends on flush in the same cycle.
   always @(*) begin
     flush_taken = {NE{1'b0}};
     for (s = 0; s < NS; s = s + 1) begin
-      slot_flush[s] = owned_reg[s] & flush_req[owner_reg[s*EW+:EW]] & ~cmd_valid_reg[s];
+      slot_flush[s] = owned_reg[s] & flush_req[owner_reg[s*EW+:EW]];
       if (slot_flush[s]) begin
         flush_taken[owner_reg[s*EW+:EW]] = 1'b1;
       end
@@ -128,7 +130,9 @@ module ozp_exp_slots #(
         end
 
         // command register
-        if (slot_load[s]) begin
+        if (slot_flush[s]) begin
+          cmd_valid_reg[s] <= 1'b0;
+        end else if (slot_load[s]) begin
           cmd_valid_reg[s]       <= 1'b1;
           cmd_data_reg[s*AW+:AW] <= cmd_req_data[owner_reg[s*EW+:EW]*AW+:AW];
         end else if (arr_cmd_ready[s]) begin
@@ -138,7 +142,7 @@ module ozp_exp_slots #(
     end
   end
 
-  assign arr_cmd_valid = cmd_valid_reg;
+  assign arr_cmd_valid = cmd_valid_reg & ~slot_flush;
   assign arr_cmd_data  = cmd_data_reg;
   assign arr_flush     = slot_flush;
 

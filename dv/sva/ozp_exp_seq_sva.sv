@@ -59,9 +59,10 @@ module ozp_exp_seq_sva (
   genvar s;
   generate
     for (s = 0; s < `OZP_NUM_SLOT; s = s + 1) begin : g_slot
+      // an offered command holds until taken, or is withdrawn by a flush
       assert property (@(posedge clk) disable iff (!rst_n)
           arr_cmd_valid[s] && !arr_cmd_ready[s] |=>
-          arr_cmd_valid[s] && $stable(arr_cmd_data[s*AW+:AW]));
+          arr_flush[s] || (arr_cmd_valid[s] && $stable(arr_cmd_data[s*AW+:AW])));
       assert property (@(posedge clk) disable iff (!rst_n) arr_flush[s] |-> !arr_cmd_valid[s]);
       assert property (@(posedge clk) disable iff (!rst_n)
           arr_cmd_valid[s] && !arr_cmd_data[s*AW] |-> arr_slot_free[s]);
