@@ -11,6 +11,7 @@ module ozp_exp_bound #(
     input  wire                   run,        // job runs a program
     input  wire                   modexp,
     input  wire                   multi,      // MULTIEXP, window v
+    input  wire                   fold,       // every product its own chain and FOLD
     input  wire                   crt,
     input  wire                   r2n,
     input  wire                   r2p,
@@ -128,7 +129,7 @@ module ozp_exp_bound #(
   assign products_n = !run ? 16'd0 :
       (crt ? 16'd5 + {3'd0, ti_e, 1'b0} + {4'd0, ti_e} :
        (modexp | multi) ? table_size + {1'b0, tw_a_reg} + {4'd0, ti_a_reg} + 16'd1 : 16'd2) +
-      (r2n ? 16'd0 : {12'd0, squares_n});
+      ((r2n || fold) ? 16'd0 : {12'd0, squares_n}) - ((fold && !modexp && !multi) ? 16'd1 : 16'd0);
   assign products_p = !(run && crt) ? 16'd0 :
       {8'd0, chunks_p_reg, 1'b0} + table_size + {1'b0, tw_a_reg} + {4'd0, ti_a_reg} - 16'd1 +
       {8'd0, chunks_g_reg, 1'b0} + (r2p ? 16'd0 : {12'd0, squares_p});
@@ -141,9 +142,10 @@ module ozp_exp_bound #(
       (crt ? CRT_ALU_OPS + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
        (r2p ? 16'd0 : 16'd130 + {9'd0, odd_p}) + (r2q ? 16'd0 : 16'd130 + {9'd0, odd_q}) :
        multi ? MULTIEXP_ALU_OPS : MODEXP_ALU_OPS) +
-      (r2n ? 16'd0 : 16'd129 + {9'd0, odd_n});
+      (fold ? 16'd1 + {products_n[14:0], 1'b0} + products_n :
+       r2n ? 16'd0 : 16'd129 + {9'd0, odd_n});
 
-  assign chains = !(run && crt) ? 16'd1 :
+  assign chains = (run && fold) ? products_n : !(run && crt) ? 16'd1 :
       16'd5 + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
       {15'd0, ~r2p} + {15'd0, ~r2q};
 

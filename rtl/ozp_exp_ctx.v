@@ -14,6 +14,7 @@ module ozp_exp_ctx #(
     output wire                   idle,
     output wire                   done_req,
     output wire [            7:0] done_status,
+    output wire                   done_retried,
     input  wire                   done_taken,
 
     // WATCHDOG
@@ -80,6 +81,7 @@ module ozp_exp_ctx #(
     // FAULT MANAGER
     input  wire       fm_stop,
     input  wire       fm_end,
+    input  wire       fm_retry,
     input  wire [7:0] fm_end_status,
     output wire       seq_drained,
     output wire       rel_req,
@@ -112,6 +114,7 @@ module ozp_exp_ctx #(
   localparam S_STOP = 5'd18;
   localparam S_DRAINED = 5'd19;
   localparam S_CRT = 5'd20;
+  localparam S_FOLD = 5'd21;
 
   // CHAIN KINDS
   localparam [2:0] K_MODEXP = 3'd0;
@@ -124,6 +127,8 @@ module ozp_exp_ctx #(
   localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
   localparam [SW-1:0] A_EXP = {CTX, 1'b0, `OZP_RG_EXP};
   localparam [SW-1:0] A_EXP_Y = {CTX, 1'b1, `OZP_RG_EXP};
+  localparam [SW-1:0] A_FOLD_CK = {CTX, 1'b0, 11'h422};
+  localparam [SW-1:0] A_FOLD_ACC = {CTX, 1'b0, 11'h430};
   localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
   localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
   localparam [SW-1:0] A_BASE_B = {CTX, 1'b1, `OZP_RG_BASE};
@@ -177,6 +182,7 @@ module ozp_exp_ctx #(
   reg run_reg;
   reg modexp_reg;
   reg multi_reg;
+  reg fold_reg;
   reg crt_reg;
   reg r2n_reg;
   reg r2p_reg;
@@ -206,6 +212,8 @@ module ozp_exp_ctx #(
 
   // outstanding work
   reg [3:0] ld_count_reg;
+  reg loaded_reg;  // every operand of the job is in the store
+  reg retried_reg;
   reg ld_err_reg;
   reg [3:0] ld_index_reg;
   reg st_out_reg;
@@ -216,6 +224,7 @@ module ozp_exp_ctx #(
   reg n_even_reg;
   reg x_zero_reg;
   reg base_bad_reg;
+  reg fold_bad_reg;
   reg verify_fail_reg;
 
   reg [7:0] check_status;
@@ -229,6 +238,7 @@ module ozp_exp_ctx #(
   reg check_exponent;
 
   wire eval_ok;
+  wire check_last_plain;  // index of FPREP, after the checks and NPRIME
   wire bound_done;
   wire [31:0] bound_value;
   wire [POS_W-1:0] top_index;
@@ -253,6 +263,32 @@ module ozp_exp_ctx #(
   wire [LW-1:0] len_n_field;
   wire [LW-1:0] len_p_field;
   wire [LW-1:0] len_q_field;
+
+  // first engine's chain shape
+  reg [2:0] e0_kind;
+  reg e0_r2n;
+  reg [POS_W-1:0] e0_top_index;
+  reg [POS_W-1:0] e0_top_pos;
+
+  // FOLD program outputs
+  wire fold_done;
+  wire fold_alu_req;
+  wire [`OZP_ALU_OP_W-1:0] fold_alu_op;
+  wire [LW-1:0] fold_alu_len;
+  wire [`OZP_ALU_ARG_W-1:0] fold_alu_arg;
+  wire [AW-1:0] fold_alu_x;
+  wire [AW-1:0] fold_alu_y;
+  wire [AW-1:0] fold_alu_m;
+  wire [AW-1:0] fold_alu_dst;
+  wire fold_eng_go;
+  wire [2:0] fold_kind;
+  wire [POS_W-1:0] fold_win_index;
+  wire [POS_W-1:0] fold_win_pos;
+  wire [AW-1:0] fold_a0;
+  wire [AW-1:0] fold_b0;
+  wire [AW-1:0] fold_d0;
+  wire fold_a_one;
+  wire fold_b_one;
 
   // CRT program outputs
   wire crt_done;
@@ -326,14 +362,11 @@ module ozp_exp_ctx #(
       end
     endcase
 
-    // FOLD passes checks 1 and 2 but has no program yet
     run_check = 1'b0;
     if (opcode_bad) begin
       check_status = `OZP_ST_BAD_OPCODE;
     end else if (window_bad || size_bad) begin
       check_status = `OZP_ST_BAD_SIZE;
-    end else if (flags_reg[`OZP_FLAG_FOLD]) begin
-      check_status = `OZP_ST_BAD_OPCODE;
     end else begin
       check_status = `OZP_ST_OK;
       run_check    = 1'b1;
@@ -374,6 +407,7 @@ module ozp_exp_ctx #(
       .run        (run_reg),
       .modexp     (modexp_reg),
       .multi      (multi_reg),
+      .fold       (fold_reg),
       .crt        (crt_reg),
       .r2n        (r2n_reg),
       .r2p        (r2p_reg),
@@ -549,8 +583,21 @@ module ozp_exp_ctx #(
       alu_arg = 8'd128 + {1'b0, odd_part_reg};
     end else if (state_reg == S_FINSUB) begin
       alu_op  = `OZP_ALU_FINSUB;
-      alu_x   = A_TMP1;
+      alu_x   = fold_reg ? A_FOLD_ACC : A_TMP1;
       alu_dst = A_TMP2;
+    end else if (state_reg == S_FOLD) begin
+      alu_op  = fold_alu_op;
+      alu_len = fold_alu_len;
+      alu_arg = fold_alu_arg;
+      alu_x   = {CTX, fold_alu_x};
+      alu_y   = {CTX, fold_alu_y};
+      alu_m   = {CTX, fold_alu_m};
+      alu_dst = {CTX, fold_alu_dst};
+    end else if (fold_reg && check_last_plain) begin
+      // check 8 after every other check
+      alu_op     = `OZP_ALU_FPREP;
+      alu_dst    = A_FOLD_CK;
+      check_last = 1'b1;
     end else if (crt_reg) begin
       // N, p and q, then dp, dq and e, then c < N
       check_last = (alu_index_reg == 3'd6);
@@ -591,7 +638,7 @@ module ozp_exp_ctx #(
       endcase
     end else if (multi_reg) begin
       // N, X, Y, A < N, B < N, n'
-      check_last = (alu_index_reg == 3'd5);
+      check_last = (alu_index_reg == 3'd5) & ~fold_reg;
       case (alu_index_reg)
         3'd0: begin
           alu_len = words_reg;
@@ -622,7 +669,7 @@ module ozp_exp_ctx #(
         end
       endcase
     end else begin
-      check_last = (alu_index_reg == 3'd3);
+      check_last = (alu_index_reg == 3'd3) & ~fold_reg;
       case (alu_index_reg)
         3'd0: begin
           alu_len = words_reg;
@@ -651,8 +698,8 @@ module ozp_exp_ctx #(
   end
 
   assign alu_state = (state_reg == S_CHECK) | (state_reg == S_RDBL) | (state_reg == S_FINSUB);
-  assign alu_req = ((alu_state & ~alu_sent_reg) | ((state_reg == S_CRT) & crt_alu_req)) &
-      ~fm_stop;
+  assign alu_req = ((alu_state & ~alu_sent_reg) | ((state_reg == S_CRT) & crt_alu_req) |
+      ((state_reg == S_FOLD) & fold_alu_req)) & ~fm_stop;
 
   // RESULT STORE
   assign st_req = (state_reg == S_STORE) & ~st_out_reg & ~fm_stop;
@@ -742,7 +789,67 @@ module ozp_exp_ctx #(
   // CHAIN ENGINES
   // The first engine runs MODEXP and MODMUL and every CRT chain but the q
   // exponent chain, which the second engine runs at the same time as the p one.
-  assign eng_go = crt_reg ? crt_eng_go : {1'b0, (state_reg == S_SLOT) & ~fm_stop};
+  assign eng_go = crt_reg ? crt_eng_go :
+      {1'b0, fold_reg ? fold_eng_go : (state_reg == S_SLOT) & ~fm_stop};
+
+  // shape of the first engine's chain
+  always @(*) begin
+    if (crt_reg) begin
+      e0_kind      = crt_kind;
+      e0_r2n       = crt_r2n;
+      e0_top_index = crt_top_index;
+      e0_top_pos   = crt_top_pos;
+    end else if (fold_reg) begin
+      e0_kind      = fold_kind;
+      e0_r2n       = 1'b1;
+      e0_top_index = fold_win_index;
+      e0_top_pos   = fold_win_pos;
+    end else begin
+      e0_kind      = multi_reg ? K_MULTI : modexp_reg ? K_MODEXP : K_MODMUL;
+      e0_r2n       = r2n_reg;
+      e0_top_index = top_index;
+      e0_top_pos   = top_pos;
+    end
+  end
+
+  // FOLD PROGRAM
+  ozp_exp_fold #(
+      .POS_W(POS_W)
+  ) u_fold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .go         (state_reg == S_EVAL && fold_reg && eval_ok),
+      .stop       (fm_stop),
+      .done       (fold_done),
+      .modmul     (~modexp_reg & ~multi_reg),
+      .multi      (multi_reg),
+      .window     (window_reg),
+      .len        (len_reg),
+      .table_bank (~table_split_reg),
+      .table_split(table_split_reg),
+      .top_index  (top_index),
+      .top_pos    (top_pos),
+      .alu_req    (fold_alu_req),
+      .alu_op     (fold_alu_op),
+      .alu_len    (fold_alu_len),
+      .alu_arg    (fold_alu_arg),
+      .alu_x      (fold_alu_x),
+      .alu_y      (fold_alu_y),
+      .alu_m      (fold_alu_m),
+      .alu_dst    (fold_alu_dst),
+      .alu_taken  (alu_taken),
+      .alu_rsp    (alu_rsp),
+      .eng_go     (fold_eng_go),
+      .eng_busy   (eng_busy[0]),
+      .kind       (fold_kind),
+      .win_index  (fold_win_index),
+      .win_pos    (fold_win_pos),
+      .prod_a0    (fold_a0),
+      .prod_b0    (fold_b0),
+      .prod_d0    (fold_d0),
+      .prod_a_one (fold_a_one),
+      .prod_b_one (fold_b_one)
+  );
 
   ozp_exp_engine #(
       .CTX  (CTX),
@@ -755,15 +862,15 @@ module ozp_exp_ctx #(
       .busy         (eng_busy[0]),
       .slot_wait    (eng_slot_wait[0]),
       .drained      (eng_drained[0]),
-      .kind         (crt_reg ? crt_kind : multi_reg ? K_MULTI : modexp_reg ? K_MODEXP : K_MODMUL),
-      .r2n          (crt_reg ? crt_r2n : r2n_reg),
+      .kind         (e0_kind),
+      .r2n          (e0_r2n),
       .window       (crt_reg ? crt_window : window_reg),
       .len          (crt_reg ? crt_len : len_reg),
       .squares      (crt_reg ? crt_squares : squares_reg),
       .x_bits       (crt_reg ? crt_x_bits : x_exp_bits_reg),
       .y_bits       (y_len_reg),
-      .top_index    (crt_reg ? crt_top_index : top_index),
-      .top_pos      (crt_reg ? crt_top_pos : top_pos),
+      .top_index    (e0_top_index),
+      .top_pos      (e0_top_pos),
       .mod_addr     (crt_reg ? crt_mod : A_MOD[AW-1:0]),
       .np_addr      (crt_reg ? crt_np : A_NPRIME[AW-1:0]),
       .seed_addr    (crt_reg ? crt_seed : A_TMP0[AW-1:0]),
@@ -776,14 +883,17 @@ module ozp_exp_ctx #(
       .table_split  (~crt_reg & table_split_reg),
       .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
       .exp_b_addr   (A_EXP_Y[AW-1:0]),
-      .prod_a0      (crt_a0),
-      .prod_b0      (crt_b0),
-      .prod_d0      (crt_d0),
+      .prod_a0      (fold_reg ? fold_a0 : crt_a0),
+      .prod_b0      (fold_reg ? fold_b0 : crt_b0),
+      .prod_d0      (fold_reg ? fold_d0 : crt_d0),
       .prod_a1      (crt_a1),
       .prod_b1      (crt_b1),
       .prod_d1      (crt_d1),
-      .prod_two     (crt_two),
-      .prod_plain   (crt_plain),
+      .prod_two     (crt_two & ~fold_reg),
+      .prod_plain   (crt_plain | fold_reg),
+      .prod_a_one   (fold_reg & fold_a_one),
+      .prod_b_one   (fold_reg & fold_b_one),
+      .joint        (multi_reg),
       .slot_req     (slot_req[0]),
       .slot_grant   (slot_grant[0]),
       .slot_grant_id(slot_grant_id),
@@ -842,6 +952,9 @@ module ozp_exp_ctx #(
       .prod_d1      (A_Q[AW-1:0]),
       .prod_two     (1'b0),
       .prod_plain   (1'b0),
+      .prod_a_one   (1'b0),
+      .prod_b_one   (1'b0),
+      .joint        (1'b0),
       .slot_req     (slot_req[1]),
       .slot_grant   (slot_grant[1]),
       .slot_grant_id(slot_grant_id),
@@ -860,15 +973,18 @@ module ozp_exp_ctx #(
       .win_bits     (win_bits)
   );
 
+  assign check_last_plain = (alu_index_reg == (multi_reg ? 3'd6 : 3'd4));
+
   // every argument check passed
-  assign eval_ok = ~n_size_bad_reg & ~n_even_reg & ~x_zero_reg & ~base_bad_reg;
+  assign eval_ok = ~n_size_bad_reg & ~n_even_reg & ~x_zero_reg & ~base_bad_reg & ~fold_bad_reg;
 
   // DRAIN
   assign drain_clear = (ld_count_reg == 4'd0) & ~st_out_reg & ~alu_sent_reg & ~dma_busy &
       (&eng_drained);
 
   // WATCHDOG AND STATUS OUTPUTS
-  assign running = ((state_reg >= S_LOAD) && (state_reg <= S_HOLD)) || (state_reg == S_CRT);
+  assign running = ((state_reg >= S_LOAD) && (state_reg <= S_HOLD)) || (state_reg == S_CRT) ||
+      (state_reg == S_FOLD);
   assign wd_count_en = running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) &
       ~alu_wait_reg & ~fm_stop;
   assign wd_req = (state_reg == S_WDOG) & ~fm_stop;
@@ -876,6 +992,7 @@ module ozp_exp_ctx #(
   assign idle = (state_reg == S_IDLE);
   assign done_req = (state_reg == S_DONE);
   assign done_status = status_reg;
+  assign done_retried = retried_reg;
   assign seq_drained = (state_reg == S_DRAINED) |
       (fm_stop & ((state_reg == S_IDLE) | (state_reg == S_DONE)));
 
@@ -890,6 +1007,7 @@ module ozp_exp_ctx #(
       n_even_reg     <= 1'b0;
       x_zero_reg     <= 1'b0;
       base_bad_reg   <= 1'b0;
+      fold_bad_reg   <= 1'b0;
     end else begin
       case (state_reg)
         S_IDLE: begin
@@ -910,9 +1028,14 @@ module ozp_exp_ctx #(
           end
         end
         S_WDOG: begin
+          // a retry whose load had finished starts again from the stored operands
           if (wd_taken) begin
             ld_index_reg <= 4'd0;
-            state_reg    <= run_reg ? S_LOAD : S_DONE;
+            if (!run_reg) begin
+              state_reg <= S_DONE;
+            end else begin
+              state_reg <= loaded_reg ? S_LOAD_WAIT : S_LOAD;
+            end
           end
         end
         S_LOAD: begin
@@ -930,6 +1053,7 @@ module ozp_exp_ctx #(
             n_even_reg     <= 1'b0;
             x_zero_reg     <= 1'b0;
             base_bad_reg   <= 1'b0;
+            fold_bad_reg   <= 1'b0;
             if (ld_err_reg) begin
               status_reg <= `OZP_ST_BUS_ERROR;
               state_reg  <= S_DONE;
@@ -951,6 +1075,8 @@ module ozp_exp_ctx #(
               end
             end else if (alu_op == `OZP_ALU_CMP) begin
               base_bad_reg <= base_bad_reg | ~alu_rsp_flags[`OZP_AF_LT];
+            end else if (alu_op == `OZP_ALU_FPREP) begin
+              fold_bad_reg <= ~alu_rsp_flags[`OZP_AF_FOLDOK];
             end
             if (check_last) begin
               state_reg <= S_EVAL;
@@ -971,8 +1097,13 @@ module ozp_exp_ctx #(
           end else if (base_bad_reg) begin
             status_reg <= `OZP_ST_BASE_RANGE;
             state_reg  <= S_DONE;
+          end else if (fold_bad_reg) begin
+            status_reg <= `OZP_ST_FOLD_FORM;
+            state_reg  <= S_DONE;
           end else if (crt_reg) begin
             state_reg <= S_CRT;
+          end else if (fold_reg) begin
+            state_reg <= S_FOLD;
           end else begin
             state_reg <= r2n_reg ? S_SLOT : S_RDBL;
           end
@@ -987,6 +1118,11 @@ module ozp_exp_ctx #(
         end
         S_CHAIN: begin
           if (!eng_busy[0]) begin
+            state_reg <= S_FINSUB;
+          end
+        end
+        S_FOLD: begin
+          if (fold_done) begin
             state_reg <= S_FINSUB;
           end
         end
@@ -1037,6 +1173,8 @@ module ozp_exp_ctx #(
           if (fm_end) begin
             status_reg <= fm_end_status;
             state_reg  <= S_DONE;
+          end else if (fm_retry) begin
+            state_reg <= S_WDOG;
           end
         end
         default: begin
@@ -1135,6 +1273,7 @@ module ozp_exp_ctx #(
       y_words_reg   <= 7'd1;
       y_bytes_reg   <= 10'd1;
       multi_reg     <= 1'b0;
+      fold_reg      <= 1'b0;
       x_words_reg   <= {LW{1'b0}};
       x_bytes_reg   <= 10'd0;
       e_len_reg     <= 13'd1;
@@ -1183,6 +1322,7 @@ module ozp_exp_ctx #(
       y_words_reg <= y_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (y_bits_reg[5:0] != 6'd0)};
       y_bytes_reg <= y_bits_reg[12:3] + {9'd0, (y_bits_reg[2:0] != 3'd0)};
       multi_reg <= run_check && (opcode_reg == `OZP_OP_MULTIEXP);
+      fold_reg <= run_check && flags_reg[`OZP_FLAG_FOLD];
       x_words_reg <= x_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (x_bits_reg[5:0] != 6'd0)};
       x_bytes_reg <= x_bits_reg[12:3] + {9'd0, (x_bits_reg[2:0] != 3'd0)};
       e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ?
@@ -1202,16 +1342,26 @@ module ozp_exp_ctx #(
     end
   end
 
-  // LOADS OUTSTANDING
+  // LOADS OUTSTANDING AND RETRY
   always @(posedge clk) begin
     if (!rst_n) begin
       ld_count_reg <= 4'd0;
       ld_err_reg   <= 1'b0;
+      loaded_reg   <= 1'b0;
+      retried_reg  <= 1'b0;
     end else begin
       if (job_start && (state_reg == S_IDLE)) begin
-        ld_err_reg <= 1'b0;
+        ld_err_reg  <= 1'b0;
+        loaded_reg  <= 1'b0;
+        retried_reg <= 1'b0;
+      end else if ((state_reg == S_DRAINED) && fm_retry && !fm_end) begin
+        ld_err_reg  <= 1'b0;
+        retried_reg <= 1'b1;
       end else if (ld_rsp && ld_rsp_err) begin
         ld_err_reg <= 1'b1;
+      end
+      if ((state_reg == S_LOAD_WAIT) && (ld_count_reg == 4'd0) && !ld_taken && !ld_err_reg) begin
+        loaded_reg <= 1'b1;
       end
       ld_count_reg <= ld_count_reg + {3'd0, (ld_req & ld_taken)} - {3'd0, ld_rsp};
     end

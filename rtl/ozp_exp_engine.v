@@ -45,6 +45,9 @@ module ozp_exp_engine #(
     input wire [ `OZP_BANK_AW:0] prod_d1,
     input wire                   prod_two,
     input wire                   prod_plain,
+    input wire                   prod_a_one,
+    input wire                   prod_b_one,
+    input wire                   joint,
 
     // ARRAY SLOT
     output wire                     slot_req,
@@ -127,6 +130,9 @@ module ozp_exp_engine #(
       .prod_d1    (prod_d1),
       .prod_two   (prod_two),
       .prod_plain (prod_plain),
+      .prod_a_one (prod_a_one),
+      .prod_b_one (prod_b_one),
+      .joint      (joint),
       .cmd_req    (cmd_req),
       .cmd_data   (cmd_data),
       .cmd_taken  (cmd_taken),

@@ -41,6 +41,9 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] prod_d1,
     input wire                  prod_two,
     input wire                  prod_plain,
+    input wire                  prod_a_one,  // first product's A or B is the value 1
+    input wire                  prod_b_one,
+    input wire                  joint,       // windows of X and Y together
 
     // ARRAY COMMANDS
     output wire                   cmd_req,
@@ -86,6 +89,7 @@ module ozp_exp_prog #(
   localparam CP_MB3 = 5'd21;
   localparam CP_MX0 = 5'd22;
   localparam CP_MXI = 5'd23;
+  localparam CP_FW = 5'd24;
 
   // WINDOW FETCH STATES
   localparam WF_IDLE = 2'd0;
@@ -99,6 +103,7 @@ module ozp_exp_prog #(
   localparam [2:0] K_RSQ = 3'd3;  // R^2 squarings alone
   localparam [2:0] K_PROD = 3'd4;  // one or two products from the store
   localparam [2:0] K_MULTI = 3'd5;  // two-base exponent chain, window v
+  localparam [2:0] K_FOLDW = 3'd6;  // one plain product by the table entry of one window
 
   // STORE ADDRESSES
   wire [SW-1:0] a_mod = {CTX, mod_addr};
@@ -110,8 +115,9 @@ module ozp_exp_prog #(
   wire [SW-1:0] a_conv = {CTX, conv_addr};
   wire [SW-1:0] a_entry0 = {CTX, table_bank, {BW{1'b0}}};
   wire [SW-1:0] a_entry1 = {CTX, table_bank, 4'd0, len};
-  wire          windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI);
-  wire          multi = (kind == K_MULTI);
+  wire          windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI) |
+      (kind == K_FOLDW);
+  wire          multi = joint;
   wire [BW-1:0] len_1 = {4'd0, len};
   wire [BW-1:0] len_2 = {3'd0, len, 1'b0};
   wire [BW-1:0] len_4 = {2'd0, len, 2'b0};
@@ -364,14 +370,25 @@ module ozp_exp_prog #(
         dst_addr = {CTX, table_bank, entry_word_reg};
       end
       CP_P0: begin
-        a_src    = `OZP_ASRC_STORE;
-        b_src    = `OZP_BSRC_STAGE;
+        a_src    = prod_a_one ? `OZP_ASRC_ONE : `OZP_ASRC_STORE;
+        b_src    = prod_b_one ? `OZP_BSRC_ONE : `OZP_BSRC_STAGE;
         a_addr   = {CTX, prod_a0};
         b_addr   = {CTX, prod_b0};
         dst_en   = 1'b1;
         dst_addr = {CTX, prod_d0};
         plain    = prod_plain;
         last     = ~prod_two;
+      end
+      CP_FW: begin
+        a_src        = `OZP_ASRC_STORE;
+        b_src        = prod_b_one ? `OZP_BSRC_ONE : `OZP_BSRC_STAGE;
+        a_addr       = head_addr;
+        b_addr       = {CTX, prod_b0};
+        dst_en       = 1'b1;
+        dst_addr     = {CTX, prod_d0};
+        plain        = 1'b1;
+        last         = 1'b1;
+        needs_window = 1'b1;
       end
       CP_P1: begin
         a_src    = `OZP_ASRC_STORE;
@@ -421,6 +438,7 @@ module ozp_exp_prog #(
       K_HALF:   after_rsq = CP_T0H;
       K_PROD:   after_rsq = CP_P0;
       K_MULTI:  after_rsq = CP_MA;
+      K_FOLDW:  after_rsq = CP_FW;
       default:  after_rsq = CP_END;
     endcase
     after_table = (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;

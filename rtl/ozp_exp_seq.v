@@ -70,6 +70,7 @@ module ozp_exp_seq (
     input  wire [  `OZP_NUM_CTX-1:0] fm_stop,
     output wire [  `OZP_NUM_CTX-1:0] seq_drained,
     input  wire [  `OZP_NUM_CTX-1:0] fm_end,
+    input  wire [  `OZP_NUM_CTX-1:0] fm_retry,
     input  wire [`OZP_NUM_CTX*8-1:0] fm_end_status,
     output wire [  `OZP_NUM_CTX-1:0] rel_req,
     input  wire [  `OZP_NUM_CTX-1:0] rel_grant,
@@ -101,7 +102,7 @@ module ozp_exp_seq (
   wire [            NC-1:0] ctx_idle;
   wire [            NC-1:0] ctx_start;
   wire [            NC-1:0] done_req;
-  wire [          NC*8-1:0] done_req_status;
+  wire [          NC*9-1:0] done_req_status;  // {retried, status}
   wire [            NC-1:0] done_taken;
   wire [            NC-1:0] wd_req;
   wire [         NC*32-1:0] wd_req_bound;
@@ -174,7 +175,8 @@ module ozp_exp_seq (
           .job_desc     (job_desc),
           .idle         (ctx_idle[c]),
           .done_req     (done_req[c]),
-          .done_status  (done_req_status[c*8+:8]),
+          .done_status  (done_req_status[c*9+:8]),
+          .done_retried (done_req_status[c*9+8]),
           .done_taken   (done_taken[c]),
           .wd_req       (wd_req[c]),
           .wd_bound     (wd_req_bound[c*32+:32]),
@@ -227,6 +229,7 @@ module ozp_exp_seq (
           .win_bits     (win_rsp_bits),
           .fm_stop      (fm_stop[c]),
           .fm_end       (fm_end[c]),
+          .fm_retry     (fm_retry[c]),
           .fm_end_status(fm_end_status[c*8+:8]),
           .seq_drained  (seq_drained[c]),
           .rel_req      (rel_req[c]),
@@ -240,7 +243,7 @@ module ozp_exp_seq (
   ozp_exp_chan #(
       .N    (NC),
       .NW   (CW),
-      .WIDTH(8)
+      .WIDTH(9)
   ) u_done_chan (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -250,11 +253,8 @@ module ozp_exp_seq (
       .out_valid(done_valid),
       .out_ready(done_ready),
       .out_id   (done_ctx),
-      .out_data (done_status)
+      .out_data ({done_retried, done_status})
   );
-
-  // Retry is not built yet, so no job is marked as retried.
-  assign done_retried = 1'b0;
 
   // WATCHDOG START
   ozp_exp_chan #(

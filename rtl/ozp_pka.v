@@ -561,6 +561,7 @@ module ozp_pka #(
       .fm_stop       (fm_stop),
       .seq_drained   (seq_drained),
       .fm_end        (fm_end),
+      .fm_retry      ({`OZP_NUM_CTX{1'b0}}),
       .fm_end_status (fm_end_status),
       .rel_req       (rel_req),
       .rel_grant     (rel_grant),

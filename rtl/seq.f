@@ -1,6 +1,7 @@
 rtl/ozp_exp_seq.v
 rtl/ozp_exp_ctx.v
 rtl/ozp_exp_crt.v
+rtl/ozp_exp_fold.v
 rtl/ozp_exp_engine.v
 rtl/ozp_exp_prog.v
 rtl/ozp_exp_bound.v

@@ -22,6 +22,7 @@ module ozp_exp_ctx_sva (
     input wire       rel_req,
     input wire       fm_stop,
     input wire       fm_end,
+    input wire       fm_retry,
     input wire       dma_busy,
     input wire       seq_drained,
     input wire       wd_req
@@ -54,6 +55,9 @@ module ozp_exp_ctx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_drained |-> (ld_count_reg == 4'd0) && !alu_sent_reg && !st_out_reg && !dma_busy &&
       (&eng_drained));
+
+  // a retry comes only to a drained context
+  assert property (@(posedge clk) disable iff (!rst_n) fm_retry |-> (state_reg == S_DRAINED));
 
   // the fault manager ends a job only once it has drained
   assert property (@(posedge clk) disable iff (!rst_n)
