@@ -531,8 +531,9 @@ Both values have at most 64 words, so every chunk ends below 97 words into its
 region.
 
 MULTIEXP keeps its joint table of up to 16 entries of L words in bank 1 at
-*i* L, below Y. FOLD adds c and k at 0x422 and 0x423 of bank 0 and a plain product of
-2 L words at 0x680 of bank 1.
+*i* L, below Y. FOLD adds c and k at 0x422 and 0x423 of bank 0, the
+accumulator at 0x430 of bank 0 and a plain product of 2 L words at 0x680 of
+bank 0.
 
 Montgomery array
 ================
@@ -702,15 +703,25 @@ P = 4^v + (W − 1)(v + 1) + 1, plus m without R2N.
 FOLD
 ----
 
-With the FOLD flag there is no Montgomery domain. Every product is a one-product
-chain of length L that writes its plain result (2 L words) to bank 1 at 0x680,
-which spans TMP0 and TMP1, and is followed by a FOLD into the value's place.
-FPREP writes c and k to bank 0 at 0x422 and 0x423 once, after the checks, and
-its FOLDOK flag gives check 8. Table entry 0 is 1 (the plain product of ONE and ONE, folded),
-entry 1 is the base, and the exponent runs as in MODEXP
-without conversion. The result gets one FINSUB. P is that of the same job
-without FOLD less the R² and conversion products, and every product adds one
-chain and one FOLD. CRT with FOLD is rejected by check 1.
+With the FOLD flag there is no Montgomery domain and no R². Every product is a
+one-product chain of length L that writes its plain result (2 L words) to bank
+0 at 0x680, across TMP0 and into TMP1, and is followed by a FOLD of that
+result into the value's place. The accumulator is at 0x430 of bank 0.
+
+1. Loads and checks as without FOLD, then FPREP, which writes c and k to 0x422
+   and 0x423 of bank 0. Its FOLDOK flag clear gives FOLD_FORM (check 8).
+2. Table, in the bank and layout of the same job without FOLD: T0 = 1·1,
+   T1 = A·1, for MULTIEXP T[2^v] = B·1, the first entry of every later row
+   T[2^v]·T[t − 2^v], and every other entry T1·T[t − 1].
+3. Exponent: the accumulator starts as T[x_top]·1. Each later window is w (or
+   v) squarings of the accumulator and one product T[x_j]·acc, whose chain
+   reads its own window.
+4. FINSUB of the accumulator, result store.
+
+MODMUL is the one product A·B. The products are those of the job without FOLD,
+less the R² squarings, with the first product of the exponent in place of the
+conversion (P = 1 for MODMUL). Every product adds one chain and one FOLD. CRT
+with FOLD is rejected by check 1.
 
 Watchdog bound
 --------------
@@ -723,14 +734,16 @@ other slot, serialised on one element:
 
 The sum runs over the product lengths of the job, P_L being the products of
 length L (for CRT, L_p, L_q, L_N and one plain product of length L_b). A_n is
-the number of ALU operations other than RDBL (five for MODEXP and MODMUL: the
-two CHECK or CMP of the operands, CMP A, NPRIME and FINSUB), D_n the sum of
-arg + 1 over the job's RDBL operations, C the number of chains (one for MODEXP
-and MODMUL) and W_io the words loaded plus the s words of the result. The two
-halves of a CRT job are counted as if they ran one after the other. The fault
-manager adds WD_ALLOW for every AXI burst of the job. The count runs only while
-the context has work outstanding and none of its chains waits for a slot, and it
-stops while it waits for an ALU grant.
+the number of ALU operations other than RDBL: five for MODEXP and MODMUL (the
+two CHECK or CMP of the operands, CMP A, NPRIME and FINSUB), seven for
+MULTIEXP, and with FOLD one more for FPREP and three for every FOLD, because a
+FOLD takes about 15 L + 200 cycles. D_n is the sum of arg + 1 over the job's
+RDBL operations, C the number of chains (one for MODEXP, MODMUL and MULTIEXP,
+one per product with FOLD) and W_io the words loaded plus the s words of the
+result. The two halves of a CRT job are counted as if they ran one after the
+other. The fault manager adds WD_ALLOW for every AXI burst of the job. The count
+runs only while the context has work outstanding and none of its chains waits
+for a slot, and it stops while it waits for an ALU grant.
 
 Budgets
 =======
