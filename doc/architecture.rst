@@ -199,14 +199,18 @@ ALU operations (sequencer to ALU)
 ---------------------------------
 
 ``alu_req`` {op, ctx, len, arg, x, y, m, dst} is accepted when the ALU is idle.
-The context bits of x, y, m and dst are replaced by ``ctx``. The working buffer
-is wiped after every operation that used it (130 cycles after the response, with
-``alu_req_ready`` low meanwhile) and after reset.
+The context bits of x, y, m and dst are replaced by ``ctx``.
 ``alu_rsp_valid`` pulses when the operation has ended and its store writes have
-been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det`` (residue check of the
-result failed). Every operation takes a time that depends only on ``op``,
-``len`` and ``arg``, apart from store arbitration. The working buffer is zeroed
-before the next operation is accepted.
+been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det``. The detection bit is
+set when the residue check of a written result fails, when a FOLD result is out
+of range, and for an undefined ``op``. A result with ``alu_rsp_det`` set must not
+be used. Every operation takes a time that depends only on ``op``, ``len`` and
+``arg``, apart from store arbitration, never on the operand values.
+
+After an operation that writes a result, the working buffer and the operand
+registers are wiped for 131 cycles with ``alu_req_ready`` low, and the same
+happens after reset. After CHECK and CMP the wipe takes one cycle. The working
+buffer is all zero whenever a request is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -239,11 +243,85 @@ before the next operation is accepted.
      - dst = X + Y − 2M if X + Y ≥ 2M, else X + Y. X and Y below 2M. ``len`` words.
      - 
    * - FPREP
-     - dst[0] = c = 2^k − M mod 2^64 and dst[1] = k, where k is the bit length of M (``len`` words)
+     - dst[0] = c = 2^k − M mod 2^64 and dst[1] = k, where k is the bit length of M (``len`` words, M nonzero)
      - FOLDOK (c < 2^32 and k ≥ 2 m + 2, m the bit length of c)
    * - FOLD
      - dst (``len`` words) = X (2 ``len`` words) after exactly three folds V ← (V mod 2^k) + c·⌊V / 2^k⌋, with c = Y[0] and k = Y[1] as FPREP wrote them. X < 4M² gives dst < 2M.
      - 
+
+Operands and results are little-endian runs of ``len`` words unless the table
+says otherwise. FINSUB, MODADD, MODSUB, COPY, RADD and FOLD results are checked
+with residues mod 2^16 − 1 taken from the words as they are read from and
+written to the store. A RADD result that does not fit in ``len`` words (possible
+only when 2M does not) fails that check.
+
+FOLD takes M = 2^k − c. Its range check fails when the three-fold value is not
+below 2M or has a bit at or above 64 ``len``, and also when Y[0] ≥ 2^32 or
+Y[1] ≥ 2^14. Every folded value then passes through ``alu_rsp_det`` like a
+residue failure, and the sequencer must not use it. For the result to fit, k
+must be below 64 ``len``.
+
+Lengths and cycle counts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counts run from the cycle of the request handshake to the cycle of
+``alu_rsp_valid`` when every store access is granted in the cycle it is
+requested. Each read and write can wait up to five cycles for its grant, so the
+worst case adds five cycles per access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - ``len``
+     - Store reads
+     - Store writes
+     - Cycles
+   * - CHECK
+     - 1 to 127
+     - len
+     - 0
+     - len + 9
+   * - CMP
+     - 1 to 127
+     - 2 len
+     - 0
+     - 2 len + 9
+   * - NPRIME
+     - any
+     - 1
+     - 1
+     - 87
+   * - RDBL
+     - 2 to 65
+     - (arg + 1) len
+     - len
+     - (arg + 1)(len + 8) + len + 10
+   * - FINSUB
+     - 1 to 65
+     - 2 len
+     - len
+     - 3 len + 18
+   * - MODADD, MODSUB, RADD
+     - 1 to 65
+     - 3 len
+     - len
+     - 4 len + 18
+   * - COPY
+     - 1 to 65
+     - len
+     - len
+     - 2 len + 18
+   * - FPREP
+     - 1 to 127
+     - len
+     - 2
+     - len + 20
+   * - FOLD
+     - 1 to 65
+     - 2 len + 2
+     - len
+     - 15 len + 63
 
 Array chain slots (sequencer to array)
 --------------------------------------
@@ -489,6 +567,76 @@ through a wrap FIFO sized for two rows of the largest product.
 * Range check: each Montgomery result is compared with 2N as it streams out.
 * Length check: a second row counter per slot is compared with L when a product
   ends, so a product that ends a row early is a detection.
+
+Auxiliary ALU
+=============
+
+The ALU is word-serial on a 64-bit datapath and owns the ALU port of the
+operand store. An operation reads its operands in one or more passes, forms
+results in a 130 × 64 working buffer (``ozp_ram_2p``), and then copies the chosen
+result from the buffer to the store in a write pass.
+
+* Read pass. Reads go out back to back, up to three per word (X, Y, M in the
+  order the operation needs). Tags that follow the fixed store latency of three
+  cycles turn the returning words into a tuple per word index.
+* Two adders in two stages. The first forms X + Y, X − Y or X − M, the second
+  S − M, S − 2M (RADD, with M shifted left by one bit across words), D + M, or
+  the doubling and trial subtraction of RDBL. Operations with two candidate
+  results write the first to buffer region A (words 0 to 64) and the second to
+  region B (words 65 to 129), and the final carries choose which region the write
+  pass copies, so the choice costs no time.
+* RDBL runs ``arg`` + 1 passes over M, each one doubling of the value held in
+  the buffer. NPRIME runs five Newton steps x ← x(2 − M[0]·x) on the multiplier.
+* FPREP keeps, per word of M, its bit length and whether its low bits are all
+  ones, and over the pass the top nonzero word and the run of all-ones words
+  below it. c, k and FOLDOK follow in three register stages during the drain,
+  and c and k are written to buffer words 0 and 1.
+* FOLD loads X into buffer words 0 to 2 len − 1, with c and k read last, and
+  then runs ``ozp_alu_fold``. Each of the three folds streams over the 2 len
+  words in place. Word i needs V[i] for the low part and V[q + i] and
+  V[q + i + 1] for the high part, where k = 64 q + r, so it takes two buffer
+  reads and two cycles. The high word is the funnel shift of the two by r bits,
+  multiplied by c on the ALU's 64 × 32 multiplier (four stages of 16 × 16 tiles)
+  and added to the low word and to the upper 33 bits of the previous word's sum.
+  Every word written lies below every word still to be read, so the fold can run
+  in place. A fold ends 11 cycles after its last read, when its last write has
+  reached the buffer.
+* The buffer write port is registered. Every read of a word comes at least two
+  cycles after its write, and the wipe runs one cycle longer than the buffer so
+  that its last write has landed before the next request.
+
+Checks
+------
+
+The residue check keeps digit sums of the input words (X and Y, with Y negated
+for MODSUB), of M, and of the result words as they are written to the store.
+After the write pass they are folded to 16 bits and the expected residue is
+compared with the written one, 0 and 2^16 − 1 being the same value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Expected residue of the result
+   * - FINSUB
+     - X, or X − M when M was subtracted
+   * - MODADD, MODSUB
+     - X ± Y, minus or plus M when the correction was taken
+   * - RADD
+     - X + Y, or X + Y − 2M (2M is the residue of M rotated left by one bit)
+   * - COPY
+     - X
+   * - FOLD
+     - X − Q·(2^k − c), with Q the sum of the high parts of the three folds
+
+For FOLD, each fold subtracts ⌊V / 2^k⌋·M from V, so X = Q·M + V holds for the
+result. The residue of M is 2^(k mod 16) − res(c), and res(Q) comes from the
+high words as they enter the multiplier. A fault in the low or high word
+selection, the multiplier, the adders or a buffer word between folds breaks the
+identity. The range check is separate: the last fold adds 2c to its output
+stream and requires V + 2c to have no bit at or above k + 1, and every word at
+or above ``len`` to be zero. A carry left over after the last word of any fold,
+which valid c and k never give, is flagged the same way.
 
 Schedules
 =========

@@ -1,12 +1,16 @@
-// Newton iteration for n' = -m^-1 mod 2^64 on the 64 x 32 multiplier.
+// Newton iteration for n' = -m^-1 mod 2^64 on the ALU's 64 x 32 multiplier.
 module ozp_alu_nprime (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        wipe,
-    input  wire        run,    // held until done, low resets the iteration
-    input  wire [63:0] m,      // odd
+    input  wire        run,         // held until done, low resets the iteration
+    input  wire [63:0] m,           // odd
     output wire        done,
-    output wire [63:0] nprime
+    output wire [63:0] nprime,
+    // shared multiplier
+    output reg  [63:0] mul_a,
+    output reg  [31:0] mul_b,
+    input  wire [95:0] mul_product
 );
 
   localparam WW = 64;
@@ -35,9 +39,6 @@ module ozp_alu_nprime (
   reg  [     WW-1:0] low_reg;
   reg  [     WW-1:0] t_reg;
   reg  [     WW-1:0] u_reg;
-  reg  [     WW-1:0] mul_a;
-  reg  [       31:0] mul_b;
-  wire [       95:0] mul_product;
   wire [       31:0] mul_unused_high;  // only low products are needed
   wire [     WW-1:0] product_low;
 
@@ -69,14 +70,6 @@ module ozp_alu_nprime (
       endcase
     end
   end
-
-  ozp_alu_mul u_mul (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .a      (mul_a),
-      .b      (mul_b),
-      .product(mul_product)
-  );
 
   assign mul_unused_high = mul_product[95:64];
   assign product_low     = {low_reg[63:32] + mul_product[31:0], low_reg[31:0]};

@@ -37,6 +37,8 @@ module ozp_aux_alu (
   localparam OW = `OZP_ALU_OP_W;
   localparam AW = `OZP_ALU_ARG_W;
   localparam OFFSET_W = `OZP_SADDR_W - `OZP_CTX_W;  // {bank, word}
+  localparam CNT_W = 8;  // word counts up to 2 len + 2
+  localparam KW = 14;  // fold bit position
   localparam RES_W = 16;  // residues mod 2^16 - 1
   localparam DIGIT_W = 18;  // sum of four 16-bit digits
   localparam ACC_W = 26;  // digit sums of 2 x 65 words
@@ -53,6 +55,7 @@ module ozp_aux_alu (
   localparam BUF_AW = 8;
   localparam [BUF_AW-1:0] REGION_B = 8'd65;
   localparam [BUF_AW-1:0] BUF_LAST = BUF_DEPTH - 1;
+  localparam [BUF_AW-1:0] BUF_DONE = BUF_DEPTH;
 
   // OUTPUT QUEUE
   localparam OUT_DEPTH = 4;
@@ -60,19 +63,22 @@ module ozp_aux_alu (
 
   // Eight cycles from the last read handshake until its tuple has left the
   // pipeline (store latency, tuple, two adder stages, second buffer write).
+  // FPREP writes c and k in the last two.
   localparam DRAIN_W = 3;
   localparam [DRAIN_W-1:0] DRAIN_LAST = 3'd7;
+  localparam [DRAIN_W-1:0] DRAIN_FPREP_C = 3'd6;
 
   // STATES
-  localparam ST_W = 3;
-  localparam [ST_W-1:0] ST_IDLE = 3'd0;
-  localparam [ST_W-1:0] ST_READ = 3'd1;  // operand pass
-  localparam [ST_W-1:0] ST_DRAIN = 3'd2;
-  localparam [ST_W-1:0] ST_NEWTON = 3'd3;
-  localparam [ST_W-1:0] ST_WRITE = 3'd4;  // buffer to store
-  localparam [ST_W-1:0] ST_CHECK = 3'd5;  // residue compare
-  localparam [ST_W-1:0] ST_RESP = 3'd6;
-  localparam [ST_W-1:0] ST_ZERO = 3'd7;  // buffer and registers wiped
+  localparam ST_W = 4;
+  localparam [ST_W-1:0] ST_IDLE = 4'd0;
+  localparam [ST_W-1:0] ST_READ = 4'd1;  // operand pass
+  localparam [ST_W-1:0] ST_DRAIN = 4'd2;
+  localparam [ST_W-1:0] ST_NEWTON = 4'd3;
+  localparam [ST_W-1:0] ST_WRITE = 4'd4;  // buffer to store
+  localparam [ST_W-1:0] ST_CHECK = 4'd5;  // residue compare
+  localparam [ST_W-1:0] ST_RESP = 4'd6;
+  localparam [ST_W-1:0] ST_ZERO = 4'd7;  // buffer and registers wiped
+  localparam [ST_W-1:0] ST_FOLD = 4'd8;  // three folds in the buffer
 
   // OPERAND ROLES
   localparam ROLE_W = 2;
@@ -97,6 +103,25 @@ module ozp_aux_alu (
     begin
       sum     = {1'b0, a} + {1'b0, b};
       res_add = sum[RES_W-1:0] + {{(RES_W - 1) {1'b0}}, sum[RES_W]};
+    end
+  endfunction
+
+  function [6:0] bit_length;
+    input [WW-1:0] w;
+    integer i;
+    begin
+      bit_length = 7'd0;
+      for (i = 0; i < WW; i = i + 1) begin
+        if (w[i]) bit_length = i[6:0] + 7'd1;
+      end
+    end
+  endfunction
+
+  // Every bit below the top set bit is set
+  function low_ones;
+    input [WW-1:0] w;
+    begin
+      low_ones = ((w >> 1) & ~w) == {WW{1'b0}};
     end
   endfunction
 
@@ -135,11 +160,17 @@ module ozp_aux_alu (
   wire                op_modadd;
   wire                op_modsub;
   wire                op_copy;
-  wire [      LW-1:0] words;
+  wire                op_radd;
+  wire                op_fprep;
+  wire                op_fold;
+  wire [   CNT_W-1:0] read_words;
+  wire [   CNT_W-1:0] out_words;
+  wire [   CNT_W-1:0] fold_x_words;  // 2 len, then c and k
+  wire                fold_y_word;
 
   // read pass
   reg  [         1:0] slot_reg;
-  reg  [      LW-1:0] word_reg;
+  reg  [   CNT_W-1:0] word_reg;
   reg  [         7:0] pass_reg;
   reg  [ DRAIN_W-1:0] drain_reg;
   reg  [  ROLE_W-1:0] slot_role;
@@ -153,18 +184,18 @@ module ozp_aux_alu (
   reg                 tag0_valid_reg;
   reg  [  ROLE_W-1:0] tag0_role_reg;
   reg                 tag0_last_reg;
-  reg  [      LW-1:0] tag0_word_reg;
+  reg  [   CNT_W-1:0] tag0_word_reg;
   reg                 tag1_valid_reg;
   reg  [  ROLE_W-1:0] tag1_role_reg;
   reg                 tag1_last_reg;
-  reg  [      LW-1:0] tag1_word_reg;
+  reg  [   CNT_W-1:0] tag1_word_reg;
   reg  [  ROLE_W-1:0] tag2_role_reg;
   reg                 tag2_last_reg;
-  reg  [      LW-1:0] tag2_word_reg;
+  reg  [   CNT_W-1:0] tag2_word_reg;
 
   // tuple
   reg                 tup_valid_reg;
-  reg  [      LW-1:0] tup_word_reg;
+  reg  [   CNT_W-1:0] tup_word_reg;
   reg  [      WW-1:0] tup_x_reg;
   reg  [      WW-1:0] tup_y_reg;
   reg  [      WW-1:0] tup_m_reg;
@@ -186,10 +217,11 @@ module ozp_aux_alu (
   reg                 flag_topnz_reg;
   reg                 flag_low_small_reg;
   reg                 flag_high_zero_reg;
+  reg                 flag_eq_reg;
 
   // stage A
   reg                 sa_valid_reg;
-  reg  [      LW-1:0] sa_word_reg;
+  reg  [   CNT_W-1:0] sa_word_reg;
   reg  [      WW-1:0] sa_r1_reg;
   reg  [      WW-1:0] sa_x_reg;
   reg  [      WW-1:0] sa_m_reg;
@@ -205,6 +237,8 @@ module ozp_aux_alu (
   wire [        WW:0] sum2;
   reg                 carry2_reg;
   reg                 top_bit_reg;
+  reg                 m_top_reg;  // RADD: bit 63 of the previous M word
+  wire [      WW-1:0] opb2;
   reg  [   ACC_W-1:0] acc_in_reg;
   reg  [   ACC_W-1:0] acc_m_reg;
   wire [   ACC_W-1:0] acc_in_sum;
@@ -212,12 +246,12 @@ module ozp_aux_alu (
 
   // stage B and buffer writes
   reg                 sb_valid_reg;
-  reg  [      LW-1:0] sb_word_reg;
+  reg  [   CNT_W-1:0] sb_word_reg;
   reg  [      WW-1:0] sb_a_reg;
   reg  [      WW-1:0] sb_b_reg;
   reg                 sb_two_reg;
   reg                 hold_valid_reg;
-  reg  [      LW-1:0] hold_word_reg;
+  reg  [   CNT_W-1:0] hold_word_reg;
   reg  [      WW-1:0] hold_reg;
   reg                 buf_wr_en;
   reg  [  BUF_AW-1:0] buf_wr_addr;
@@ -226,16 +260,64 @@ module ozp_aux_alu (
   reg  [  BUF_AW-1:0] buf_rd_addr;
   wire [      WW-1:0] buf_rd_data;
   reg  [  BUF_AW-1:0] zero_reg;
+  reg                 buf_wr_en_reg;
+  reg  [  BUF_AW-1:0] buf_wr_addr_reg;
+  reg  [      WW-1:0] buf_wr_data_reg;
 
   // Newton iteration
   wire                np_run;
   wire                np_done;
   wire [      WW-1:0] np_result;
+  reg                 np_written_reg;
+  wire [      WW-1:0] np_mul_a;
+  wire [        31:0] np_mul_b;
+
+  // shared multiplier
+  wire [      WW-1:0] mul_a;
+  wire [        31:0] mul_b;
+  wire [        95:0] mul_product;
+
+  // FPREP, per M word and then over the pass
+  reg                 fpw_valid_reg;
+  reg  [   CNT_W-1:0] fpw_word_reg;
+  reg                 fpw_nonzero_reg;
+  reg                 fpw_ones_reg;
+  reg                 fpw_low_ones_reg;
+  reg                 fpw_first_ok_reg;  // word 0 under a longer top word
+  reg                 fpw_first_fits_reg;  // word 0 as the top word
+  reg  [         6:0] fpw_length_reg;
+  reg  [      WW-1:0] fp_neg_reg;  // -M[0] mod 2^64
+  reg  [   CNT_W-1:0] fp_top_reg;
+  reg  [         6:0] fp_top_length_reg;
+  reg                 fp_prefix_reg;
+  reg                 fp_fits_reg;
+  reg  [      KW-1:0] fp_k_reg;
+  reg  [      WW-1:0] fp_c_reg;
+  reg                 fp_c_fits_reg;
+  reg  [         6:0] fp_m_reg;
+  reg                 foldok_reg;
+
+  // FOLD
+  reg  [OFFSET_W-1:0] fold_y_base_reg;  // Y - 2 len
+  reg  [        31:0] fold_c_reg;
+  reg  [      KW-1:0] fold_k_reg;
+  reg                 fold_arg_bad_reg;
+  wire                fold_start;
+  wire                fold_done;
+  wire                fold_rd_en;
+  wire [  BUF_AW-1:0] fold_rd_addr;
+  wire                fold_wr_en;
+  wire [  BUF_AW-1:0] fold_wr_addr;
+  wire [      WW-1:0] fold_wr_data;
+  wire [      WW-1:0] fold_mul_a;
+  wire [        31:0] fold_mul_b;
+  wire [   RES_W-1:0] fold_qm_res;
+  wire                fold_range_bad;
 
   // write pass
   reg                 sel_reg;
-  reg  [      LW-1:0] wr_issue_reg;
-  reg  [      LW-1:0] wr_done_reg;
+  reg  [   CNT_W-1:0] wr_issue_reg;
+  reg  [   CNT_W-1:0] wr_done_reg;
   reg                 rd_pending_reg;
   wire                out_unused_ready;  // the read credit keeps the queue from filling
   wire                out_valid;
@@ -279,7 +361,13 @@ module ozp_aux_alu (
   assign op_modadd = (op_reg == `OZP_ALU_MODADD);
   assign op_modsub = (op_reg == `OZP_ALU_MODSUB);
   assign op_copy = (op_reg == `OZP_ALU_COPY);
-  assign words = op_nprime ? {{(LW - 1) {1'b0}}, 1'b1} : len_reg;
+  assign op_radd = (op_reg == `OZP_ALU_RADD);
+  assign op_fprep = (op_reg == `OZP_ALU_FPREP);
+  assign op_fold = (op_reg == `OZP_ALU_FOLD);
+  assign fold_x_words = {len_reg, 1'b0};
+
+  assign read_words = op_nprime ? 8'd1 : op_fold ? fold_x_words + 8'd2 : {1'b0, len_reg};
+  assign out_words = op_nprime ? 8'd1 : op_fprep ? 8'd2 : {1'b0, len_reg};
 
   always @(*) begin
     slots         = 2'd0;
@@ -296,12 +384,13 @@ module ozp_aux_alu (
       end
       `OZP_ALU_NPRIME, `OZP_ALU_RDBL: role_0 = ROLE_M;
       `OZP_ALU_FINSUB:                slots = 2'd1;
-      `OZP_ALU_MODADD, `OZP_ALU_MODSUB: begin
+      `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_RADD: begin
         slots  = 2'd2;
         role_1 = ROLE_Y;
       end
-      `OZP_ALU_COPY:                  ;
-      // FOLD is not built. It answers at once with rsp_det set, so a job that
+      `OZP_ALU_COPY, `OZP_ALU_FOLD:   ;
+      `OZP_ALU_FPREP:                 role_0 = ROLE_M;
+      // An undefined opcode answers at once with rsp_det set, so a job that
       // reaches it fails instead of releasing a wrong value.
       default: begin
         writes_result = 1'b0;
@@ -343,6 +432,14 @@ module ozp_aux_alu (
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fold_y_base_reg <= {OFFSET_W{1'b0}};
+    end else if (accept) begin
+      fold_y_base_reg <= req_y[OFFSET_W-1:0] - {{(OFFSET_W - LW - 1) {1'b0}}, req_len, 1'b0};
+    end
+  end
+
   // CONTROL
   assign final_pass = (pass_reg == arg_reg);
 
@@ -352,22 +449,25 @@ module ozp_aux_alu (
       ST_IDLE:   if (req_valid) state_next = ST_READ;
       ST_READ: begin
         if (!supported) state_next = ST_RESP;
-        else if ((word_reg == words) || (read_fire && slot_last && (word_reg == words - 1'b1)))
+        else if ((word_reg == read_words) || (read_fire && slot_last && (word_reg == read_words - 1'b1)))
           state_next = ST_DRAIN;
       end
       ST_DRAIN: begin
         if (drain_reg == DRAIN_LAST) begin
           if (!writes_result) state_next = ST_RESP;
           else if (op_nprime) state_next = ST_NEWTON;
+          else if (op_fold) state_next = ST_FOLD;
           else if (op_rdbl && !final_pass) state_next = ST_READ;
           else state_next = ST_WRITE;
         end
       end
-      ST_NEWTON: if (np_done) state_next = ST_WRITE;
-      ST_WRITE:  if (wr_done_reg == words) state_next = ST_CHECK;
+      ST_NEWTON: if (np_done && np_written_reg) state_next = ST_WRITE;
+      ST_FOLD:   if (fold_done) state_next = ST_WRITE;
+      ST_WRITE:  if (wr_done_reg == out_words) state_next = ST_CHECK;
       ST_CHECK:  if (check_reg == CHECK_LAST) state_next = ST_RESP;
       ST_RESP:   state_next = ST_ZERO;
-      default:   if (!writes_result || (zero_reg == BUF_LAST)) state_next = ST_IDLE;
+      // one cycle more than the buffer has words, for the write register
+      default:   if (!writes_result || (zero_reg == BUF_DONE)) state_next = ST_IDLE;
     endcase
   end
 
@@ -391,35 +491,38 @@ module ozp_aux_alu (
     end
   end
 
-  assign req_ready = (state_reg == ST_IDLE);
+  assign req_ready   = (state_reg == ST_IDLE);
 
   // READ ISSUE
   // Reads go out back to back and their words come back in order, so the
   // tags only have to follow the fixed store latency.
+  // FOLD reads X (2 len words) and then c and k from Y.
+  assign fold_y_word = op_fold && (word_reg >= fold_x_words);
+
   always @(*) begin
     case (slot_reg)
-      2'd0:    slot_role = role_0;
+      2'd0:    slot_role = fold_y_word ? ROLE_Y : role_0;
       2'd1:    slot_role = role_1;
       default: slot_role = role_2;
     endcase
     case (slot_role)
       ROLE_X:  slot_base = x_reg;
-      ROLE_Y:  slot_base = y_reg;
+      ROLE_Y:  slot_base = op_fold ? fold_y_base_reg : y_reg;
       default: slot_base = m_reg;
     endcase
   end
 
   assign slot_last  = (slot_reg == slots);
-  assign read_valid = (state_reg == ST_READ) && supported && (word_reg != words);
+  assign read_valid = (state_reg == ST_READ) && supported && (word_reg != read_words);
   assign read_fire  = read_valid && sreq_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_reg <= 2'd0;
-      word_reg <= {LW{1'b0}};
+      word_reg <= {CNT_W{1'b0}};
     end else if (state_reg != ST_READ) begin
       slot_reg <= 2'd0;
-      word_reg <= {LW{1'b0}};
+      word_reg <= {CNT_W{1'b0}};
     end else if (read_fire) begin
       slot_reg <= slot_last ? 2'd0 : slot_reg + 1'b1;
       if (slot_last) word_reg <= word_reg + 1'b1;
@@ -440,13 +543,13 @@ module ozp_aux_alu (
     if (!rst_n || wipe) begin
       tag0_role_reg <= ROLE_X;
       tag0_last_reg <= 1'b0;
-      tag0_word_reg <= {LW{1'b0}};
+      tag0_word_reg <= {CNT_W{1'b0}};
       tag1_role_reg <= ROLE_X;
       tag1_last_reg <= 1'b0;
-      tag1_word_reg <= {LW{1'b0}};
+      tag1_word_reg <= {CNT_W{1'b0}};
       tag2_role_reg <= ROLE_X;
       tag2_last_reg <= 1'b0;
-      tag2_word_reg <= {LW{1'b0}};
+      tag2_word_reg <= {CNT_W{1'b0}};
     end else begin
       tag0_role_reg <= slot_role;
       tag0_last_reg <= slot_last;
@@ -464,7 +567,7 @@ module ozp_aux_alu (
   always @(posedge clk) begin
     if (!rst_n || wipe) begin
       tup_valid_reg <= 1'b0;
-      tup_word_reg  <= {LW{1'b0}};
+      tup_word_reg  <= {CNT_W{1'b0}};
       tup_x_reg     <= {WW{1'b0}};
       tup_y_reg     <= {WW{1'b0}};
       tup_m_reg     <= {WW{1'b0}};
@@ -482,14 +585,14 @@ module ozp_aux_alu (
         if (pass_reg != 8'd0) begin
           tup_d_reg <= buf_rd_data;
         end else begin
-          tup_d_reg <= {{(WW - 1) {1'b0}}, (tag2_word_reg == len_reg - RDBL_SEED_OFFSET)};
+          tup_d_reg <= {{(WW - 1) {1'b0}}, (tag2_word_reg == {1'b0, len_reg - RDBL_SEED_OFFSET})};
         end
       end
     end
   end
 
-  assign tup_first  = (tup_word_reg == {LW{1'b0}});
-  assign tup_last   = (tup_word_reg == words - 1'b1);
+  assign tup_first  = (tup_word_reg == {CNT_W{1'b0}});
+  assign tup_last   = (tup_word_reg == read_words - 1'b1);
   assign check_word = tup_last ? (tup_x_reg & top_mask_reg) : tup_x_reg;
 
   // CHECK FLAGS
@@ -500,8 +603,10 @@ module ozp_aux_alu (
       flag_topnz_reg     <= 1'b0;
       flag_low_small_reg <= 1'b0;
       flag_high_zero_reg <= 1'b0;
+      flag_eq_reg        <= 1'b0;
     end else if (tup_valid_reg) begin
       flag_zero_reg <= (tup_first || flag_zero_reg) && (check_word == {WW{1'b0}});
+      flag_eq_reg   <= (tup_first || flag_eq_reg) && (tup_x_reg == tup_m_reg);
       if (tup_first) begin
         flag_odd_reg <= check_word[0];
         flag_low_small_reg <= (check_word[WW-1:2] == {(WW - 2) {1'b0}}) && (check_word[1:0] != 2'b11);
@@ -519,7 +624,7 @@ module ozp_aux_alu (
   always @(*) begin
     opa1 = op_rdbl ? tup_d_reg : tup_x_reg;
     inv1 = op_cmp || op_finsub || op_modsub || op_rdbl;
-    if (op_modadd || op_modsub) opb1 = tup_y_reg;
+    if (op_modadd || op_modsub || op_radd) opb1 = tup_y_reg;
     else if (op_cmp || op_finsub || (op_rdbl && sel_prev_reg)) opb1 = tup_m_reg;
     else opb1 = {WW{1'b0}};
   end
@@ -531,7 +636,7 @@ module ozp_aux_alu (
     if (!rst_n || wipe) begin
       carry1_reg   <= 1'b0;
       sa_valid_reg <= 1'b0;
-      sa_word_reg  <= {LW{1'b0}};
+      sa_word_reg  <= {CNT_W{1'b0}};
       sa_r1_reg    <= {WW{1'b0}};
       sa_x_reg     <= {WW{1'b0}};
       sa_m_reg     <= {WW{1'b0}};
@@ -541,14 +646,16 @@ module ozp_aux_alu (
     end else begin
       sa_valid_reg <= tup_valid_reg;
       if (tup_valid_reg) begin
-        carry1_reg   <= sum1[WW];
-        sa_word_reg  <= tup_word_reg;
-        sa_r1_reg    <= sum1[WW-1:0];
-        sa_x_reg     <= tup_x_reg;
-        sa_m_reg     <= tup_m_reg;
+        carry1_reg  <= sum1[WW];
+        sa_word_reg <= tup_word_reg;
+        sa_r1_reg   <= sum1[WW-1:0];
+        sa_x_reg    <= tup_x_reg;
+        sa_m_reg    <= tup_m_reg;
         // X + Y, X - Y as X + ~Y since ~d = -d mod 2^16 - 1, or X alone
-        sa_res_x_reg <= digit_sum(tup_x_reg);
-        if (op_modadd) sa_res_y_reg <= digit_sum(tup_y_reg);
+        // FOLD: the c and k words are not part of X
+        if (op_fold && (tup_word_reg >= fold_x_words)) sa_res_x_reg <= {DIGIT_W{1'b0}};
+        else sa_res_x_reg <= digit_sum(tup_x_reg);
+        if (op_modadd || op_radd) sa_res_y_reg <= digit_sum(tup_y_reg);
         else if (op_modsub) sa_res_y_reg <= digit_sum(~tup_y_reg);
         else sa_res_y_reg <= {DIGIT_W{1'b0}};
         sa_res_m_reg <= digit_sum(tup_m_reg);
@@ -557,15 +664,16 @@ module ozp_aux_alu (
   end
 
   // SECOND ADDER
-  // S - M after an add, D + M after a subtract, or for RDBL the doubled word
-  // against M, of which only the borrow is kept.
-  assign sa_first = (sa_word_reg == {LW{1'b0}});
+  // S - M after an add, S - 2M after RADD, D + M after a subtract, or for
+  // RDBL the doubled word against M, of which only the borrow is kept.
+  assign sa_first = (sa_word_reg == {CNT_W{1'b0}});
   assign doubling = op_rdbl && !final_pass;
   assign doubled = {sa_r1_reg[WW-2:0], top_bit_reg && !sa_first};
   assign opa2 = doubling ? doubled : sa_r1_reg;
-  assign inv2 = op_modadd || op_rdbl;
+  assign opb2 = op_radd ? {sa_m_reg[WW-2:0], m_top_reg && !sa_first} : sa_m_reg;
+  assign inv2 = op_modadd || op_rdbl || op_radd;
   assign cin2 = sa_first ? inv2 : carry2_reg;
-  assign sum2 = {1'b0, opa2} + {1'b0, (inv2 ? ~sa_m_reg : sa_m_reg)} + {{WW{1'b0}}, cin2};
+  assign sum2 = {1'b0, opa2} + {1'b0, (inv2 ? ~opb2 : opb2)} + {{WW{1'b0}}, cin2};
 
   assign acc_in_sum = (sa_first ? {ACC_W{1'b0}} : acc_in_reg) + {{DIGIT_PAD{1'b0}}, sa_res_x_reg}
       + {{DIGIT_PAD{1'b0}}, sa_res_y_reg};
@@ -575,24 +683,27 @@ module ozp_aux_alu (
     if (!rst_n || wipe) begin
       carry2_reg   <= 1'b0;
       top_bit_reg  <= 1'b0;
+      m_top_reg    <= 1'b0;
       acc_in_reg   <= {ACC_W{1'b0}};
       acc_m_reg    <= {ACC_W{1'b0}};
       sb_valid_reg <= 1'b0;
-      sb_word_reg  <= {LW{1'b0}};
+      sb_word_reg  <= {CNT_W{1'b0}};
       sb_a_reg     <= {WW{1'b0}};
       sb_b_reg     <= {WW{1'b0}};
       sb_two_reg   <= 1'b0;
     end else begin
-      sb_valid_reg <= sa_valid_reg && writes_result && !op_nprime;
+      sb_valid_reg <= sa_valid_reg && writes_result && !op_nprime && !op_fprep
+          && !(op_fold && (sa_word_reg >= fold_x_words));
       if (sa_valid_reg) begin
         carry2_reg <= sum2[WW];
         top_bit_reg <= sa_r1_reg[WW-1];
+        m_top_reg <= sa_m_reg[WW-1];
         acc_in_reg <= acc_in_sum;
         acc_m_reg <= acc_m_sum;
         sb_word_reg <= sa_word_reg;
         sb_a_reg <= op_finsub ? sa_x_reg : opa2;
         sb_b_reg <= op_finsub ? sa_r1_reg : sum2[WW-1:0];
-        sb_two_reg <= op_finsub || op_modadd || op_modsub;
+        sb_two_reg <= op_finsub || op_modadd || op_modsub || op_radd;
       end
     end
   end
@@ -602,7 +713,7 @@ module ozp_aux_alu (
   always @(posedge clk) begin
     if (!rst_n || wipe) begin
       hold_valid_reg <= 1'b0;
-      hold_word_reg  <= {LW{1'b0}};
+      hold_word_reg  <= {CNT_W{1'b0}};
       hold_reg       <= {WW{1'b0}};
     end else begin
       hold_valid_reg <= sb_valid_reg && sb_two_reg;
@@ -621,6 +732,9 @@ module ozp_aux_alu (
       if (op_finsub) sel_reg <= carry1_reg;
       else if (op_modadd) sel_reg <= carry1_reg || carry2_reg;
       else if (op_modsub) sel_reg <= !carry1_reg;
+      // X + Y against 2M, whose top bit can lie above the len words
+      else if (op_radd)
+        sel_reg <= carry1_reg ? !(m_top_reg && !carry2_reg) : (!m_top_reg && carry2_reg);
       else sel_reg <= 1'b0;
     end
   end
@@ -629,13 +743,152 @@ module ozp_aux_alu (
   assign np_run = (state_reg == ST_NEWTON);
 
   ozp_alu_nprime u_nprime (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .wipe  (wipe),
-      .run   (np_run),
-      .m     (tup_m_reg),
-      .done  (np_done),
-      .nprime(np_result)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wipe       (wipe),
+      .run        (np_run),
+      .m          (tup_m_reg),
+      .done       (np_done),
+      .nprime     (np_result),
+      .mul_a      (np_mul_a),
+      .mul_b      (np_mul_b),
+      .mul_product(mul_product)
+  );
+
+  // n' goes through the buffer write register, so the write pass waits a cycle.
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      np_written_reg <= 1'b0;
+    end else begin
+      np_written_reg <= np_run && np_done;
+    end
+  end
+
+  // FPREP
+  // Per word: its bit length and whether it has the shape that 2^k - M < 2^32
+  // needs. Over the pass: the top nonzero word, and the run of ones below it.
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      fpw_valid_reg      <= 1'b0;
+      fpw_word_reg       <= {CNT_W{1'b0}};
+      fpw_nonzero_reg    <= 1'b0;
+      fpw_ones_reg       <= 1'b0;
+      fpw_low_ones_reg   <= 1'b0;
+      fpw_first_ok_reg   <= 1'b0;
+      fpw_first_fits_reg <= 1'b0;
+      fpw_length_reg     <= 7'd0;
+      fp_neg_reg         <= {WW{1'b0}};
+    end else begin
+      fpw_valid_reg <= tup_valid_reg && op_fprep;
+      if (tup_valid_reg && op_fprep) begin
+        fpw_word_reg <= tup_word_reg;
+        fpw_nonzero_reg <= (tup_m_reg != {WW{1'b0}});
+        fpw_ones_reg <= (tup_m_reg == {WW{1'b1}});
+        fpw_low_ones_reg <= low_ones(tup_m_reg);
+        fpw_first_ok_reg <= (tup_m_reg[WW-1:32] == 32'hffff_ffff) && (tup_m_reg[31:0] != 32'd0);
+        fpw_first_fits_reg <= (tup_m_reg[WW-1:32] == 32'd0) || (low_ones(
+            {32'd0, tup_m_reg[WW-1:32]}
+        ) && (tup_m_reg[31:0] != 32'd0));
+        fpw_length_reg <= bit_length(tup_m_reg);
+        if (tup_first) fp_neg_reg <= ~tup_m_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      fp_top_reg        <= {CNT_W{1'b0}};
+      fp_top_length_reg <= 7'd0;
+      fp_prefix_reg     <= 1'b0;
+      fp_fits_reg       <= 1'b0;
+    end else if (fpw_valid_reg) begin
+      if (fpw_word_reg == {CNT_W{1'b0}}) begin
+        fp_top_reg        <= {CNT_W{1'b0}};
+        fp_top_length_reg <= fpw_length_reg;
+        fp_prefix_reg     <= fpw_first_ok_reg;
+        fp_fits_reg       <= fpw_first_fits_reg;
+      end else begin
+        fp_prefix_reg <= fp_prefix_reg && fpw_ones_reg;
+        if (fpw_nonzero_reg) begin
+          fp_top_reg        <= fpw_word_reg;
+          fp_top_length_reg <= fpw_length_reg;
+          fp_fits_reg       <= fp_prefix_reg && fpw_low_ones_reg;
+        end
+      end
+    end
+  end
+
+  // k, then c = -M[0] mod 2^min(k, 64), then m and the FOLDOK rule
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      fp_k_reg      <= {KW{1'b0}};
+      fp_c_reg      <= {WW{1'b0}};
+      fp_c_fits_reg <= 1'b0;
+      fp_m_reg      <= 7'd0;
+      foldok_reg    <= 1'b0;
+    end else if (op_fprep) begin
+      fp_k_reg <= {fp_top_reg[KW-7:0], 6'd0} + {{(KW - 7) {1'b0}}, fp_top_length_reg};
+      if ((fp_top_reg != {CNT_W{1'b0}}) || fp_top_length_reg[6]) fp_c_reg <= fp_neg_reg;
+      else fp_c_reg <= fp_neg_reg & ~({WW{1'b1}} << fp_top_length_reg[5:0]);
+      fp_c_fits_reg <= fp_fits_reg;
+      fp_m_reg <= bit_length({32'd0, fp_c_reg[31:0]});
+      foldok_reg <= fp_c_fits_reg && (fp_c_reg[WW-1:32] == 32'd0)
+          && (fp_k_reg >= {{(KW - 8) {1'b0}}, fp_m_reg, 1'b0} + 14'd2);
+    end
+  end
+
+  // FOLD
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      fold_c_reg       <= 32'd0;
+      fold_k_reg       <= {KW{1'b0}};
+      fold_arg_bad_reg <= 1'b0;
+    end else if (tup_valid_reg && op_fold) begin
+      if (tup_word_reg == fold_x_words) begin
+        fold_c_reg       <= tup_y_reg[31:0];
+        fold_arg_bad_reg <= (tup_y_reg[WW-1:32] != 32'd0);
+      end
+      if (tup_word_reg == fold_x_words + 1'b1) begin
+        fold_k_reg       <= tup_y_reg[KW-1:0];
+        fold_arg_bad_reg <= fold_arg_bad_reg || (tup_y_reg[WW-1:KW] != {(WW - KW) {1'b0}});
+      end
+    end
+  end
+
+  assign fold_start = (state_reg == ST_DRAIN) && (drain_reg == DRAIN_LAST) && op_fold;
+
+  ozp_alu_fold u_fold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wipe       (wipe),
+      .start      (fold_start),
+      .len        (len_reg),
+      .c          (fold_c_reg),
+      .k          (fold_k_reg),
+      .done       (fold_done),
+      .buf_rd_en  (fold_rd_en),
+      .buf_rd_addr(fold_rd_addr),
+      .buf_rd_data(buf_rd_data),
+      .buf_wr_en  (fold_wr_en),
+      .buf_wr_addr(fold_wr_addr),
+      .buf_wr_data(fold_wr_data),
+      .mul_a      (fold_mul_a),
+      .mul_b      (fold_mul_b),
+      .mul_product(mul_product),
+      .qm_res     (fold_qm_res),
+      .range_bad  (fold_range_bad)
+  );
+
+  // MULTIPLIER
+  assign mul_a = op_fold ? fold_mul_a : np_mul_a;
+  assign mul_b = op_fold ? fold_mul_b : np_mul_b;
+
+  ozp_alu_mul u_mul (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .a      (mul_a),
+      .b      (mul_b),
+      .product(mul_product)
   );
 
   // WORKING BUFFER
@@ -644,18 +897,26 @@ module ozp_aux_alu (
     buf_wr_addr = {BUF_AW{1'b0}};
     buf_wr_data = {WW{1'b0}};
     if (wipe) begin
-      buf_wr_en   = writes_result;
+      buf_wr_en   = writes_result && (zero_reg <= BUF_LAST);
       buf_wr_addr = zero_reg;
     end else if ((state_reg == ST_NEWTON) && np_done) begin
-      buf_wr_en   = 1'b1;
+      buf_wr_en   = !np_written_reg;
       buf_wr_data = np_result;
+    end else if (state_reg == ST_FOLD) begin
+      buf_wr_en   = fold_wr_en;
+      buf_wr_addr = fold_wr_addr;
+      buf_wr_data = fold_wr_data;
+    end else if (op_fprep && (state_reg == ST_DRAIN) && (drain_reg >= DRAIN_FPREP_C)) begin
+      buf_wr_en   = 1'b1;
+      buf_wr_addr = {{(BUF_AW - 1) {1'b0}}, (drain_reg == DRAIN_LAST)};
+      buf_wr_data = (drain_reg == DRAIN_LAST) ? {{(WW - KW) {1'b0}}, fp_k_reg} : fp_c_reg;
     end else if (sb_valid_reg) begin
       buf_wr_en   = 1'b1;
-      buf_wr_addr = {1'b0, sb_word_reg};
+      buf_wr_addr = sb_word_reg;
       buf_wr_data = sb_a_reg;
     end else if (hold_valid_reg) begin
       buf_wr_en   = 1'b1;
-      buf_wr_addr = REGION_B + {1'b0, hold_word_reg};
+      buf_wr_addr = REGION_B + hold_word_reg;
       buf_wr_data = hold_reg;
     end
   end
@@ -664,11 +925,29 @@ module ozp_aux_alu (
     buf_rd_en   = 1'b0;
     buf_rd_addr = {BUF_AW{1'b0}};
     if (state_reg == ST_WRITE) begin
-      buf_rd_en   = (wr_issue_reg != words) && ({1'b0, out_count} + {2'b0, rd_pending_reg} < OUT_DEPTH);
-      buf_rd_addr = (sel_reg ? REGION_B : {BUF_AW{1'b0}}) + {1'b0, wr_issue_reg};
+      buf_rd_en   = (wr_issue_reg != out_words) && ({1'b0, out_count} + {2'b0, rd_pending_reg} < OUT_DEPTH);
+      buf_rd_addr = (sel_reg ? REGION_B : {BUF_AW{1'b0}}) + wr_issue_reg;
+    end else if (state_reg == ST_FOLD) begin
+      buf_rd_en   = fold_rd_en;
+      buf_rd_addr = fold_rd_addr;
     end else begin
       buf_rd_en   = tag1_valid_reg && op_rdbl;
-      buf_rd_addr = {1'b0, tag1_word_reg};
+      buf_rd_addr = tag1_word_reg;
+    end
+  end
+
+  // The write port is registered to take the buffer's write fan-out off the
+  // paths that produce the data. Every read of a word follows its write by at
+  // least two cycles.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_wr_en_reg   <= 1'b0;
+      buf_wr_addr_reg <= {BUF_AW{1'b0}};
+      buf_wr_data_reg <= {WW{1'b0}};
+    end else begin
+      buf_wr_en_reg   <= buf_wr_en;
+      buf_wr_addr_reg <= buf_wr_addr;
+      buf_wr_data_reg <= buf_wr_data;
     end
   end
 
@@ -678,9 +957,9 @@ module ozp_aux_alu (
       .AW   (BUF_AW)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (buf_wr_en),
-      .wr_addr(buf_wr_addr),
-      .wr_data(buf_wr_data),
+      .wr_en  (buf_wr_en_reg),
+      .wr_addr(buf_wr_addr_reg),
+      .wr_data(buf_wr_data_reg),
       .rd_en  (buf_rd_en),
       .rd_addr(buf_rd_addr),
       .rd_data(buf_rd_data)
@@ -689,12 +968,12 @@ module ozp_aux_alu (
   // WRITE PASS
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_issue_reg   <= {LW{1'b0}};
-      wr_done_reg    <= {LW{1'b0}};
+      wr_issue_reg   <= {CNT_W{1'b0}};
+      wr_done_reg    <= {CNT_W{1'b0}};
       rd_pending_reg <= 1'b0;
     end else if (state_reg != ST_WRITE) begin
-      wr_issue_reg   <= {LW{1'b0}};
-      wr_done_reg    <= {LW{1'b0}};
+      wr_issue_reg   <= {CNT_W{1'b0}};
+      wr_done_reg    <= {CNT_W{1'b0}};
       rd_pending_reg <= 1'b0;
     end else begin
       rd_pending_reg <= buf_rd_en;
@@ -725,8 +1004,8 @@ module ozp_aux_alu (
   // STORE PORT
   assign sreq_valid = read_valid || ((state_reg == ST_WRITE) && out_valid);
   assign sreq_write = (state_reg == ST_WRITE);
-  assign sreq_addr  = (state_reg == ST_WRITE) ? {ctx_reg, dst_reg + {{(OFFSET_W - LW) {1'b0}}, wr_done_reg}}
-                                            : {ctx_reg, slot_base + {{(OFFSET_W - LW) {1'b0}}, word_reg}};
+  assign sreq_addr  = (state_reg == ST_WRITE) ? {ctx_reg, dst_reg + {{(OFFSET_W - CNT_W) {1'b0}}, wr_done_reg}}
+                                            : {ctx_reg, slot_base + {{(OFFSET_W - CNT_W) {1'b0}}, word_reg}};
   assign sreq_wdata = (state_reg == ST_WRITE) ? out_data : {WW{1'b0}};
 
   // RESULT RESIDUE
@@ -766,24 +1045,33 @@ module ozp_aux_alu (
         fold_m_reg   <= {2'b00, fold_m_reg[15:0]} + {16'd0, fold_m_reg[RES_W+1:RES_W]};
         fold_out_reg <= {2'b00, fold_out_reg[15:0]} + {16'd0, fold_out_reg[RES_W+1:RES_W]};
       end
-      if (!sel_reg) expected_reg <= fold_in_reg[RES_W-1:0];
+      // 2M is M rotated by one bit, because 2^16 = 1 here
+      if (op_fold) expected_reg <= res_add(fold_in_reg[RES_W-1:0], ~fold_qm_res);
+      else if (!sel_reg) expected_reg <= fold_in_reg[RES_W-1:0];
       else if (op_modsub) expected_reg <= res_add(fold_in_reg[RES_W-1:0], fold_m_reg[RES_W-1:0]);
+      else if (op_radd)
+        expected_reg <= res_add(
+            fold_in_reg[RES_W-1:0], ~{fold_m_reg[RES_W-2:0], fold_m_reg[RES_W-1]}
+        );
       else expected_reg <= res_add(fold_in_reg[RES_W-1:0], ~fold_m_reg[RES_W-1:0]);
-      det_reg <= (op_finsub || op_modadd || op_modsub || op_copy) && !res_equal(
+      det_reg <= (op_finsub || op_modadd || op_modsub || op_copy || op_radd || op_fold) && !res_equal(
           expected_reg, fold_out_reg[RES_W-1:0]
       );
     end
   end
 
   // RESPONSE
-  assign rsp_valid                           = (state_reg == ST_RESP);
-  assign rsp_ctx                             = ctx_reg;
-  assign rsp_det                             = det_reg || !supported;
-  assign rsp_flags[`OZP_AF_ZERO]             = op_check && flag_zero_reg;
-  assign rsp_flags[`OZP_AF_ODD]              = op_check && flag_odd_reg;
-  assign rsp_flags[`OZP_AF_TOPNZ]            = op_check && flag_topnz_reg;
-  assign rsp_flags[`OZP_AF_SMALL]            = op_check && flag_low_small_reg && flag_high_zero_reg;
-  assign rsp_flags[`OZP_AF_LT]               = op_cmp && !carry1_reg;
-  assign rsp_flags[`OZP_AF_W-1:`OZP_AF_LT+1] = {(`OZP_AF_W - `OZP_AF_LT - 1) {1'b0}};
+  assign rsp_valid = (state_reg == ST_RESP);
+  assign rsp_ctx = ctx_reg;
+  // A folded value at or above 2M is a detection like a residue mismatch
+  assign rsp_det = det_reg || !supported || (op_fold && (fold_range_bad || fold_arg_bad_reg));
+  assign rsp_flags[`OZP_AF_ZERO] = op_check && flag_zero_reg;
+  assign rsp_flags[`OZP_AF_ODD] = op_check && flag_odd_reg;
+  assign rsp_flags[`OZP_AF_TOPNZ] = op_check && flag_topnz_reg;
+  assign rsp_flags[`OZP_AF_SMALL] = op_check && flag_low_small_reg && flag_high_zero_reg;
+  assign rsp_flags[`OZP_AF_LT] = op_cmp && !carry1_reg;
+  assign rsp_flags[`OZP_AF_EQ] = op_cmp && flag_eq_reg;
+  assign rsp_flags[`OZP_AF_FOLDOK] = op_fprep && foldok_reg;
+  assign rsp_flags[`OZP_AF_W-1:`OZP_AF_FOLDOK+1] = {(`OZP_AF_W - `OZP_AF_FOLDOK - 1) {1'b0}};
 
 endmodule

@@ -15,13 +15,24 @@ module ozp_aux_alu_sva (
     input logic        hold_valid_reg,
     input logic        rd_pending_reg,
     input logic        out_unused_ready,
-    input logic [2:0]  state_reg,
+    input logic [3:0]  state_reg,
     input logic        doubling,
     input logic        sa_valid_reg,
-    input logic [6:0]  sa_word_reg,
+    input logic [7:0]  sa_word_reg,
     input logic [6:0]  len_reg,
-    input logic [63:0] sa_r1_reg
+    input logic [63:0] sa_r1_reg,
+    input logic [63:0] sa_x_reg,
+    input logic [63:0] sa_m_reg,
+    input logic [63:0] tup_x_reg,
+    input logic [63:0] tup_y_reg,
+    input logic [63:0] tup_m_reg,
+    input logic [63:0] tup_d_reg,
+    input logic [63:0] sb_a_reg,
+    input logic [63:0] sb_b_reg,
+    input logic [63:0] hold_reg
 );
+
+  localparam logic [3:0] ST_IDLE = 4'd0;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -42,8 +53,14 @@ module ozp_aux_alu_sva (
   a_write_port: assert property (!(sb_valid_reg && hold_valid_reg));
   a_queue_room: assert property (rd_pending_reg |-> out_unused_ready);
 
+  // OPERAND REGISTERS WIPED BEFORE THE NEXT REQUEST
+  a_idle_wiped: assert property (state_reg == ST_IDLE |-> tup_x_reg == '0 && tup_y_reg == '0
+                                 && tup_m_reg == '0 && tup_d_reg == '0 && sa_r1_reg == '0
+                                 && sa_x_reg == '0 && sa_m_reg == '0 && sb_a_reg == '0
+                                 && sb_b_reg == '0 && hold_reg == '0);
+
   // RDBL: the doubled value fits len words
-  a_rdbl_top: assert property (doubling && sa_valid_reg && (sa_word_reg == len_reg - 7'd1) |-> !sa_r1_reg[63]);
+  a_rdbl_top: assert property (doubling && sa_valid_reg && (sa_word_reg == {1'b0, len_reg} - 8'd1) |-> !sa_r1_reg[63]);
 
 endmodule
 
