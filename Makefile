@@ -51,6 +51,7 @@ equiv:
 
 # TESTS
 -include dv/array/array.mk
+-include dv/alu/alu.mk
 -include dv/tb/tb.mk
 
 test: $(TEST_TARGETS)
