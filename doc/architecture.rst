@@ -255,11 +255,11 @@ with residues mod 2^16 − 1 taken from the words as they are read from and
 written to the store. A RADD result that does not fit in ``len`` words (possible
 only when 2M does not) fails that check.
 
-FOLD takes M = 2^k − c. Its range check fails when the three-fold value is not
-below 2M or has a bit at or above 64 ``len``, and also when Y[0] ≥ 2^32 or
-Y[1] ≥ 2^14. Every folded value then passes through ``alu_rsp_det`` like a
-residue failure, and the sequencer must not use it. For the result to fit, k
-must be below 64 ``len``.
+FOLD takes M = 2^k − c, and k must be below 64 ``len`` for 2M to fit the
+result. The range check of FOLD fails when the three-fold value is not below 2M
+or has a bit at or above 64 ``len``, when the first fold leaves a bit at or above
+64(``len`` + 1), and when Y[0] ≥ 2^32 or Y[1] ≥ 2^14. A range failure is reported
+on ``alu_rsp_det`` like a residue failure, and the result must not be used.
 
 Lengths and cycle counts
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,7 +321,7 @@ worst case adds five cycles per access.
      - 1 to 65
      - 2 len + 2
      - len
-     - 15 len + 63
+     - 11 len + 67
 
 Array chain slots (sequencer to array)
 --------------------------------------
@@ -592,8 +592,9 @@ result from the buffer to the store in a write pass.
   below it. c, k and FOLDOK follow in three register stages during the drain,
   and c and k are written to buffer words 0 and 1.
 * FOLD loads X into buffer words 0 to 2 len − 1, with c and k read last, and
-  then runs ``ozp_alu_fold``. Each of the three folds streams over the 2 len
-  words in place. Word i needs V[i] for the low part and V[q + i] and
+  then runs ``ozp_alu_fold``. Each fold streams over S words in place, S = 2 len
+  for the first fold and len + 1 for the other two (X < 4M² leaves less than
+  2^(k+35) after one fold). Word i needs V[i] for the low part and V[q + i] and
   V[q + i + 1] for the high part, where k = 64 q + r, so it takes two buffer
   reads and two cycles. The high word is the funnel shift of the two by r bits,
   multiplied by c on the ALU's 64 × 32 multiplier (four stages of 16 × 16 tiles)
@@ -635,8 +636,10 @@ high words as they enter the multiplier. A fault in the low or high word
 selection, the multiplier, the adders or a buffer word between folds breaks the
 identity. The range check is separate: the last fold adds 2c to its output
 stream and requires V + 2c to have no bit at or above k + 1, and every word at
-or above ``len`` to be zero. A carry left over after the last word of any fold,
-which valid c and k never give, is flagged the same way.
+or above ``len`` to be zero. The first fold must leave every word from
+``len`` + 1 up zero, because the other two do not read them. A carry left over
+after the last word of any fold, which valid c and k never give, is flagged the
+same way.
 
 Schedules
 =========

@@ -36,8 +36,11 @@ module ozp_alu_fold (
   localparam MUL_LAT = 4;
 
   // Each fold reads 2S + 1 words over 2S + 1 cycles, and its last write reaches
-  // the buffer 10 cycles after its last read, so the next fold starts then.
-  localparam [IDX_W-1:0] FOLD_TAIL = 9'd11;
+  // the buffer 10 cycles after its last read, so a fold takes 2S + 12 cycles.
+  // S is 2 len for the first fold and len + 1 for the other two, because X
+  // below 4M^2 leaves less than 2^(k+35) after one fold.
+  localparam [IDX_W-1:0] FOLD_TAIL = 9'd11;  // last cycle at 4 len + 11
+  localparam [IDX_W-1:0] SHORT_TAIL = 9'd13;  // last cycle at 2 len + 13
   localparam END_W = 3;
   localparam [END_W-1:0] END_LAST = 3'd5;
 
@@ -59,8 +62,10 @@ module ozp_alu_fold (
   reg  [              1:0] fold_reg;
   reg  [        IDX_W-1:0] cycle_reg;
   reg  [        END_W-1:0] end_reg;
-  reg  [        IDX_W-1:0] src_words_reg;  // S = 2 len
+  reg  [        IDX_W-1:0] src_words_reg;  // S of this fold
   reg  [        IDX_W-1:0] fold_cycles_reg;
+  reg  [        IDX_W-1:0] short_words_reg;  // len + 1
+  reg  [        IDX_W-1:0] short_cycles_reg;
   reg  [        IDX_W-1:0] q_reg;
   reg  [              5:0] r_reg;
   reg  [        IDX_W-1:0] qp_reg;  // word of bit k + 1
@@ -153,27 +158,34 @@ module ozp_alu_fold (
 
   always @(posedge clk) begin
     if (!rst_n || wipe) begin
-      len_reg         <= {LW{1'b0}};
-      c_reg           <= 32'd0;
-      k_low_reg       <= 4'd0;
-      src_words_reg   <= {IDX_W{1'b0}};
-      fold_cycles_reg <= {IDX_W{1'b0}};
-      q_reg           <= {IDX_W{1'b0}};
-      r_reg           <= 6'd0;
-      qp_reg          <= {IDX_W{1'b0}};
-      lo_mask_reg     <= {WW{1'b0}};
-      top_mask_reg    <= {WW{1'b0}};
+      len_reg          <= {LW{1'b0}};
+      c_reg            <= 32'd0;
+      k_low_reg        <= 4'd0;
+      src_words_reg    <= {IDX_W{1'b0}};
+      fold_cycles_reg  <= {IDX_W{1'b0}};
+      short_words_reg  <= {IDX_W{1'b0}};
+      short_cycles_reg <= {IDX_W{1'b0}};
+      q_reg            <= {IDX_W{1'b0}};
+      r_reg            <= 6'd0;
+      qp_reg           <= {IDX_W{1'b0}};
+      lo_mask_reg      <= {WW{1'b0}};
+      top_mask_reg     <= {WW{1'b0}};
+    end else if (state_reg == ST_RUN && cycle_reg == fold_cycles_reg) begin
+      src_words_reg   <= short_words_reg;
+      fold_cycles_reg <= short_cycles_reg;
     end else if (start) begin
-      len_reg         <= len;
-      c_reg           <= c;
-      k_low_reg       <= k[3:0];
-      src_words_reg   <= {1'b0, len, 1'b0};
-      fold_cycles_reg <= {len, 2'b00} + FOLD_TAIL;
-      q_reg           <= {1'b0, k[KW-1:6]};
-      r_reg           <= k[5:0];
-      qp_reg          <= {1'b0, k_next[KW-1:6]};
-      lo_mask_reg     <= ~({WW{1'b1}} << k[5:0]);
-      top_mask_reg    <= {WW{1'b1}} << k_next[5:0];
+      len_reg          <= len;
+      c_reg            <= c;
+      k_low_reg        <= k[3:0];
+      src_words_reg    <= {1'b0, len, 1'b0};
+      fold_cycles_reg  <= {len, 2'b00} + FOLD_TAIL;
+      short_words_reg  <= {2'b00, len} + 1'b1;
+      short_cycles_reg <= {1'b0, len, 1'b0} + SHORT_TAIL;
+      q_reg            <= {1'b0, k[KW-1:6]};
+      r_reg            <= k[5:0];
+      qp_reg           <= {1'b0, k_next[KW-1:6]};
+      lo_mask_reg      <= ~({WW{1'b1}} << k[5:0]);
+      top_mask_reg     <= {WW{1'b1}} << k_next[5:0];
     end
   end
 
@@ -353,11 +365,15 @@ module ozp_alu_fold (
         carry_bit_reg  <= s3_sum[WW];
       end
 
-      // What is left after word S - 1 did not fit, which a valid c and k never give.
+      // What is left after word S - 1 did not fit, which a valid c and k never
+      // give. After the first fold every word from len + 1 up must be zero,
+      // because the other two folds do not read them.
       if (start) begin
         overflow_reg <= 1'b0;
       end else if (state_reg == ST_RUN && cycle_reg == fold_cycles_reg) begin
         overflow_reg <= overflow_reg || carry_bit_reg || (carry_word_reg != 33'd0);
+      end else if (s3_valid_reg && (fold_reg == 2'd0) && (s3_idx_reg >= short_words_reg)) begin
+        overflow_reg <= overflow_reg || (s3_word_reg != {WW{1'b0}});
       end
     end
   end

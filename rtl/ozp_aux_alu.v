@@ -36,6 +36,7 @@ module ozp_aux_alu (
   localparam CW = `OZP_CTX_W;
   localparam OW = `OZP_ALU_OP_W;
   localparam AW = `OZP_ALU_ARG_W;
+  localparam OPS = `OZP_ALU_FPREP + 1;  // defined operations
   localparam OFFSET_W = `OZP_SADDR_W - `OZP_CTX_W;  // {bank, word}
   localparam CNT_W = 8;  // word counts up to 2 len + 2
   localparam KW = 14;  // fold bit position
@@ -146,6 +147,7 @@ module ozp_aux_alu (
   reg  [      WW-1:0] top_mask_reg;  // live bits of word len-1 for CHECK
 
   // op decode
+  reg  [     OPS-1:0] op_hot_reg;
   reg  [         1:0] slots;  // store reads per word, minus one
   reg  [  ROLE_W-1:0] role_0;
   reg  [  ROLE_W-1:0] role_1;
@@ -199,13 +201,13 @@ module ozp_aux_alu (
   reg  [      WW-1:0] tup_x_reg;
   reg  [      WW-1:0] tup_y_reg;
   reg  [      WW-1:0] tup_m_reg;
-  reg  [      WW-1:0] tup_d_reg;
+  reg  [      WW-1:0] tup_a_reg;  // first adder operands, selected and inverted on load
+  reg  [      WW-1:0] tup_b_reg;
+  reg                 tup_first_reg;
   wire                tup_first;
   wire                tup_last;
   wire [      WW-1:0] check_word;
-  reg  [      WW-1:0] opa1;
-  reg  [      WW-1:0] opb1;
-  reg                 inv1;
+  wire                inv1;
   wire                cin1;
   wire [        WW:0] sum1;
   reg                 carry1_reg;
@@ -228,6 +230,7 @@ module ozp_aux_alu (
   reg  [ DIGIT_W-1:0] sa_res_x_reg;
   reg  [ DIGIT_W-1:0] sa_res_y_reg;
   reg  [ DIGIT_W-1:0] sa_res_m_reg;
+  reg                 sa_first_reg;
   wire                sa_first;
   wire                doubling;
   wire [      WW-1:0] doubled;
@@ -353,17 +356,18 @@ module ozp_aux_alu (
   assign wipe = (state_reg == ST_ZERO);
 
   // OP DECODE
-  assign op_check = (op_reg == `OZP_ALU_CHECK);
-  assign op_cmp = (op_reg == `OZP_ALU_CMP);
-  assign op_nprime = (op_reg == `OZP_ALU_NPRIME);
-  assign op_rdbl = (op_reg == `OZP_ALU_RDBL);
-  assign op_finsub = (op_reg == `OZP_ALU_FINSUB);
-  assign op_modadd = (op_reg == `OZP_ALU_MODADD);
-  assign op_modsub = (op_reg == `OZP_ALU_MODSUB);
-  assign op_copy = (op_reg == `OZP_ALU_COPY);
-  assign op_radd = (op_reg == `OZP_ALU_RADD);
-  assign op_fprep = (op_reg == `OZP_ALU_FPREP);
-  assign op_fold = (op_reg == `OZP_ALU_FOLD);
+  // The adders select on these one-hot bits straight from flops.
+  assign op_check = op_hot_reg[`OZP_ALU_CHECK];
+  assign op_cmp = op_hot_reg[`OZP_ALU_CMP];
+  assign op_nprime = op_hot_reg[`OZP_ALU_NPRIME];
+  assign op_rdbl = op_hot_reg[`OZP_ALU_RDBL];
+  assign op_finsub = op_hot_reg[`OZP_ALU_FINSUB];
+  assign op_modadd = op_hot_reg[`OZP_ALU_MODADD];
+  assign op_modsub = op_hot_reg[`OZP_ALU_MODSUB];
+  assign op_copy = op_hot_reg[`OZP_ALU_COPY];
+  assign op_radd = op_hot_reg[`OZP_ALU_RADD];
+  assign op_fprep = op_hot_reg[`OZP_ALU_FPREP];
+  assign op_fold = op_hot_reg[`OZP_ALU_FOLD];
   assign fold_x_words = {len_reg, 1'b0};
 
   assign read_words = op_nprime ? 8'd1 : op_fold ? fold_x_words + 8'd2 : {1'b0, len_reg};
@@ -434,8 +438,10 @@ module ozp_aux_alu (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      op_hot_reg      <= {{(OPS - 1) {1'b0}}, 1'b1} << `OZP_ALU_COPY;
       fold_y_base_reg <= {OFFSET_W{1'b0}};
     end else if (accept) begin
+      op_hot_reg      <= {{(OPS - 1) {1'b0}}, 1'b1} << req_op;
       fold_y_base_reg <= req_y[OFFSET_W-1:0] - {{(OFFSET_W - LW - 1) {1'b0}}, req_len, 1'b0};
     end
   end
@@ -571,27 +577,41 @@ module ozp_aux_alu (
       tup_x_reg     <= {WW{1'b0}};
       tup_y_reg     <= {WW{1'b0}};
       tup_m_reg     <= {WW{1'b0}};
-      tup_d_reg     <= {WW{1'b0}};
+      tup_a_reg     <= {WW{1'b0}};
+      tup_b_reg     <= {WW{1'b0}};
+      tup_first_reg <= 1'b0;
     end else begin
       tup_valid_reg <= srsp_valid && tag2_last_reg;
       if (srsp_valid) begin
-        tup_word_reg <= tag2_word_reg;
+        tup_word_reg  <= tag2_word_reg;
+        tup_first_reg <= (tag2_word_reg == {CNT_W{1'b0}});
         case (tag2_role_reg)
           ROLE_X:  tup_x_reg <= srsp_data;
           ROLE_Y:  tup_y_reg <= srsp_data;
           default: tup_m_reg <= srsp_data;
         endcase
+
         // The first RDBL pass starts from 2^(64(len-2)) instead of the buffer.
-        if (pass_reg != 8'd0) begin
-          tup_d_reg <= buf_rd_data;
-        end else begin
-          tup_d_reg <= {{(WW - 1) {1'b0}}, (tag2_word_reg == {1'b0, len_reg - RDBL_SEED_OFFSET})};
+        if (op_rdbl) begin
+          if (pass_reg != 8'd0) tup_a_reg <= buf_rd_data;
+          else
+            tup_a_reg <= {{(WW - 1) {1'b0}}, (tag2_word_reg == {1'b0, len_reg - RDBL_SEED_OFFSET})};
+        end else if (tag2_role_reg == ROLE_X) begin
+          tup_a_reg <= srsp_data;
+        end
+
+        if (tag2_role_reg == ROLE_Y) begin
+          if (op_modadd || op_radd) tup_b_reg <= srsp_data;
+          else if (op_modsub) tup_b_reg <= ~srsp_data;
+        end else if (tag2_role_reg == ROLE_M) begin
+          if (op_cmp || op_finsub || (op_rdbl && sel_prev_reg)) tup_b_reg <= ~srsp_data;
+          else if (op_rdbl) tup_b_reg <= {WW{1'b1}};
         end
       end
     end
   end
 
-  assign tup_first  = (tup_word_reg == {CNT_W{1'b0}});
+  assign tup_first  = tup_first_reg;
   assign tup_last   = (tup_word_reg == read_words - 1'b1);
   assign check_word = tup_last ? (tup_x_reg & top_mask_reg) : tup_x_reg;
 
@@ -620,23 +640,17 @@ module ozp_aux_alu (
 
   // FIRST ADDER
   // X + Y, X - Y, X - M, or for RDBL the pending subtraction of M from the
-  // previous doubling.
-  always @(*) begin
-    opa1 = op_rdbl ? tup_d_reg : tup_x_reg;
-    inv1 = op_cmp || op_finsub || op_modsub || op_rdbl;
-    if (op_modadd || op_modsub || op_radd) opb1 = tup_y_reg;
-    else if (op_cmp || op_finsub || (op_rdbl && sel_prev_reg)) opb1 = tup_m_reg;
-    else opb1 = {WW{1'b0}};
-  end
-
+  // previous doubling. The operands were chosen when the words arrived.
+  assign inv1 = op_cmp || op_finsub || op_modsub || op_rdbl;
   assign cin1 = tup_first ? inv1 : carry1_reg;
-  assign sum1 = {1'b0, opa1} + {1'b0, (inv1 ? ~opb1 : opb1)} + {{WW{1'b0}}, cin1};
+  assign sum1 = {1'b0, tup_a_reg} + {1'b0, tup_b_reg} + {{WW{1'b0}}, cin1};
 
   always @(posedge clk) begin
     if (!rst_n || wipe) begin
       carry1_reg   <= 1'b0;
       sa_valid_reg <= 1'b0;
       sa_word_reg  <= {CNT_W{1'b0}};
+      sa_first_reg <= 1'b0;
       sa_r1_reg    <= {WW{1'b0}};
       sa_x_reg     <= {WW{1'b0}};
       sa_m_reg     <= {WW{1'b0}};
@@ -648,13 +662,14 @@ module ozp_aux_alu (
       if (tup_valid_reg) begin
         carry1_reg  <= sum1[WW];
         sa_word_reg <= tup_word_reg;
+        sa_first_reg <= tup_first;
         sa_r1_reg   <= sum1[WW-1:0];
         sa_x_reg    <= tup_x_reg;
         sa_m_reg    <= tup_m_reg;
-        // X + Y, X - Y as X + ~Y since ~d = -d mod 2^16 - 1, or X alone
         // FOLD: the c and k words are not part of X
         if (op_fold && (tup_word_reg >= fold_x_words)) sa_res_x_reg <= {DIGIT_W{1'b0}};
         else sa_res_x_reg <= digit_sum(tup_x_reg);
+        // X + Y, X - Y as X + ~Y since ~d = -d mod 2^16 - 1, or X alone
         if (op_modadd || op_radd) sa_res_y_reg <= digit_sum(tup_y_reg);
         else if (op_modsub) sa_res_y_reg <= digit_sum(~tup_y_reg);
         else sa_res_y_reg <= {DIGIT_W{1'b0}};
@@ -666,7 +681,7 @@ module ozp_aux_alu (
   // SECOND ADDER
   // S - M after an add, S - 2M after RADD, D + M after a subtract, or for
   // RDBL the doubled word against M, of which only the borrow is kept.
-  assign sa_first = (sa_word_reg == {CNT_W{1'b0}});
+  assign sa_first = sa_first_reg;
   assign doubling = op_rdbl && !final_pass;
   assign doubled = {sa_r1_reg[WW-2:0], top_bit_reg && !sa_first};
   assign opa2 = doubling ? doubled : sa_r1_reg;

@@ -10,6 +10,12 @@ ALU_RUN_ARGS     ?=
 ALU_SVA          := dv/sva/ozp_aux_alu_sva.sv $(ALU_DIR)/ozp_alu_buf_chk.sv
 ALU_VFLAGS       := --cc --exe --build -O2 --build-jobs 2 --assert \
                     --x-assign unique --x-initial unique +incdir+rtl
+# The buffer check reads the macro models when the RAM wrapper maps to them.
+ALU_RAM          := rtl/ozp_ram_2p.v
+ifneq ($(shell grep -l fakeregfile_128x64 rtl/ozp_ram_2p.v 2>/dev/null),)
+ALU_VFLAGS       += +define+OZP_RAM_2P_MACROS
+ALU_RAM          += rtl/models/fakeregfile_128x64.v
+endif
 
 TEST_TARGETS += test-alu
 
@@ -20,7 +26,7 @@ alu-build:
 	@$(VERILATOR) $(ALU_VFLAGS) --top-module ozp_aux_alu \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/array" -LDFLAGS -lcrypto \
 	  --Mdir $(ALU_BUILD)/obj -o Vtb_alu \
-	  -f rtl/common.f rtl/ozp_mul16.v rtl/ozp_ram_2p.v -f rtl/alu.f $(ALU_SVA) $(ALU_DIR)/tb_alu.cpp \
+	  -f rtl/common.f rtl/ozp_mul16.v $(ALU_RAM) -f rtl/alu.f $(ALU_SVA) $(ALU_DIR)/tb_alu.cpp \
 	  > $(ALU_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(ALU_BUILD)/build.log; exit 1; }
 

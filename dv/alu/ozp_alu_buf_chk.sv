@@ -8,13 +8,21 @@ module ozp_alu_buf_chk #(
     input logic req_ready
 );
 
-  // The buffer is read through a hierarchical reference into the bound instance.
+  // The buffer is read through a hierarchical reference into the bound
+  // instance. OZP_RAM_2P_MACROS selects the register-file macro models of the
+  // wrapper, 128 words per macro row, instead of its flop array.
+  localparam MACRO_DEPTH = 128;
+
   logic [DEPTH-1:0] word_zero;
 
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_word
+`ifdef OZP_RAM_2P_MACROS
+      assign word_zero[i] = (u_buffer.gen_macro.gen_row[i/MACRO_DEPTH].gen_col[0].u_macro.mem[i%MACRO_DEPTH] == 64'd0);
+`else
       assign word_zero[i] = (u_buffer.mem_reg[i] == 64'd0);
+`endif
     end
   endgenerate
 

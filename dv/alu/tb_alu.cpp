@@ -1,8 +1,7 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
-#include <functional>
-#include <map>
 #include <memory>
 #include <set>
 #include <string>
@@ -323,8 +322,7 @@ Num shift_right(const Num& v, int bits) {
 }
 
 std::vector<uint64_t> words_of(const Num& v, int count) {
-  std::vector<uint64_t> w = low_bits(v, 64 * count).words(count);
-  return w;
+  return low_bits(v, 64 * count).words(count);
 }
 
 Num fold_three(const Num& x, uint64_t c, int k) {
@@ -401,8 +399,11 @@ Expect reference(const Request& req, const Operands& v) {
       Num folded = fold_three(v.x, c, static_cast<int>(k));
       Num modulus = sub(pow2(static_cast<int>(k)), Num(c));
       e.dst = words_of(folded, len);
-      e.det = !(folded < add(modulus, modulus)) || folded.bits() > 64 * len || (c >> 32) != 0 ||
-              (k >> 14) != 0;
+      // the last two folds read len + 1 words, so a longer first fold is detected
+      Num first = add(low_bits(v.x, static_cast<int>(k)),
+                      mul(Num(c), shift_right(v.x, static_cast<int>(k))));
+      e.det = !(folded < add(modulus, modulus)) || folded.bits() > 64 * len ||
+              first.bits() > 64 * (len + 1) || (c >> 32) != 0 || (k >> 14) != 0;
       break;
     }
     default:
@@ -438,7 +439,7 @@ uint64_t expected_cycles(const Request& req) {
     case kFprep:
       return len + 20;
     case kFold:
-      return 15 * len + 63;
+      return 11 * len + 67;
     default:
       return 2;
   }
@@ -624,10 +625,8 @@ std::vector<Operands> operand_sets(Rng& rng, int op, int len) {
       add_set(Num(0), sub(two, Num(1)), rm);
       // 2M with a bit above the len words
       Num top = random_modulus(rng, len, 64 * len);
-      Num top2 = add(top, top);
       add_set(random_below(rng, top), random_below(rng, top), top);
       add_set(sub(top, Num(1)), sub(top, Num(1)), top);
-      (void)top2;
       break;
     }
     case kFprep: {
@@ -701,10 +700,7 @@ std::vector<int> legal_lengths(int op) {
   }
 }
 
-std::vector<int> rdbl_args(Rng& rng, int len) {
-  (void)len;
-  return {0, 1, 64 + static_cast<int>(rng() % 64), 129, 255};
-}
+std::vector<int> rdbl_args(Rng& rng) { return {0, 1, 64 + static_cast<int>(rng() % 64), 129, 255}; }
 
 // Every operation at every legal length on random and edge values, first with
 // every access granted at once (and the cycle count of the table), then with
@@ -715,7 +711,7 @@ void test_ops(Suite& suite, Bench& bench, Rng& rng, const std::vector<int>& ops)
     for (int len : legal_lengths(op)) {
       std::vector<Operands> sets = operand_sets(rng, op, len);
       std::vector<int> args = {0};
-      if (op == kRdbl) args = rdbl_args(rng, len);
+      if (op == kRdbl) args = rdbl_args(rng);
       if (op == kCheck) args = {0, 1 + static_cast<int>(rng() % 63), 64};
       for (size_t i = 0; i < sets.size(); i++) {
         for (int arg : args) {

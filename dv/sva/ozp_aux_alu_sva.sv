@@ -26,7 +26,8 @@ module ozp_aux_alu_sva (
     input logic [63:0] tup_x_reg,
     input logic [63:0] tup_y_reg,
     input logic [63:0] tup_m_reg,
-    input logic [63:0] tup_d_reg,
+    input logic [63:0] tup_a_reg,
+    input logic [63:0] tup_b_reg,
     input logic [63:0] sb_a_reg,
     input logic [63:0] sb_b_reg,
     input logic [63:0] hold_reg
@@ -55,9 +56,9 @@ module ozp_aux_alu_sva (
 
   // OPERAND REGISTERS WIPED BEFORE THE NEXT REQUEST
   a_idle_wiped: assert property (state_reg == ST_IDLE |-> tup_x_reg == '0 && tup_y_reg == '0
-                                 && tup_m_reg == '0 && tup_d_reg == '0 && sa_r1_reg == '0
-                                 && sa_x_reg == '0 && sa_m_reg == '0 && sb_a_reg == '0
-                                 && sb_b_reg == '0 && hold_reg == '0);
+                                 && tup_m_reg == '0 && tup_a_reg == '0 && tup_b_reg == '0
+                                 && sa_r1_reg == '0 && sa_x_reg == '0 && sa_m_reg == '0
+                                 && sb_a_reg == '0 && sb_b_reg == '0 && hold_reg == '0);
 
   // RDBL: the doubled value fits len words
   a_rdbl_top: assert property (doubling && sa_valid_reg && (sa_word_reg == {1'b0, len_reg} - 8'd1) |-> !sa_r1_reg[63]);

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl rtl/ozp_aux_alu.v mutant/ozp_aux_alu_mutant.v alu_stubs.sv m22_miter.sv --top m22_miter
+prep -flatten -top m22_miter
+setundef -undriven -anyseq
+
+[files]
+rtl/ozp_defs.vh rtl/ozp_defs.vh
+rtl/ozp_aux_alu.v rtl/ozp_aux_alu.v
+mutant/ozp_aux_alu_mutant.v mutant/ozp_aux_alu_mutant.v
+alu_stubs.sv alu_stubs.sv
+m22_miter.sv m22_miter.sv
