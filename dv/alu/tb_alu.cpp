@@ -709,7 +709,12 @@ void test_ops(Suite& suite, Bench& bench, Rng& rng, const std::vector<int>& ops)
   for (int op : ops) {
     int cases = 0;
     for (int len : legal_lengths(op)) {
-      std::vector<Operands> sets = operand_sets(rng, op, len);
+      // three draws, each with its own modulus and the edges relative to it
+      std::vector<Operands> sets;
+      for (int draw = 0; draw < 3; draw++) {
+        std::vector<Operands> more = operand_sets(rng, op, len);
+        sets.insert(sets.end(), more.begin(), more.end());
+      }
       std::vector<int> args = {0};
       if (op == kRdbl) args = rdbl_args(rng);
       if (op == kCheck) args = {0, 1 + static_cast<int>(rng() % 63), 64};
