@@ -75,6 +75,22 @@ struct Loader {
   }
 };
 
+// OpenSSL's RSA private operation where the key parts make an RSA key, else
+// the same recombination on OpenSSL BN.
+BigNum crt_reference(const BigNum& p, const BigNum& q, const BigNum& dp, const BigNum& dq, const BigNum& qinv,
+                     const BigNum& n, const BigNum& e, const BigNum& c) {
+  if (BigNum::mul(p, q) == n && ref::is_prime(p) && ref::is_prime(q)) {
+    try {
+      return ref::rsa_private(p, q, dp, dq, qinv, n, e, c);
+    } catch (const std::runtime_error&) {
+      // e has no inverse modulo lcm(p - 1, q - 1)
+    }
+  }
+  BigNum mp = ref::mod_exp(c, dp, p), mq = ref::mod_exp(c, dq, q);
+  BigNum diff = ref::mod(BigNum::sub(BigNum::add(mp, p), ref::mod(mq, p)), p);
+  return BigNum::add(mq, BigNum::mul(ref::mod_mul(qinv, diff, p), q));
+}
+
 bool top_word_bad(const BigNum& value, unsigned words) {
   return value.word(words - 1) == 0 || value < BigNum(3);
 }
@@ -162,8 +178,9 @@ JobExpect evaluate_job(const Descriptor& desc, const MemView& mem) {
   bool range = !(a < n) || ((opcode == OP_MULTIEXP || opcode == OP_MODMUL) && !(b < n));
   bool fold_form = false;
   if (flags & FLAG_FOLD) {
-    BigNum c = BigNum::sub(BigNum::power_of_two(n.bit_length()), n);
-    fold_form = !(c < BigNum::power_of_two(32));
+    const unsigned k = n.bit_length();
+    const BigNum c = BigNum::sub(BigNum::power_of_two(k), n);
+    fold_form = !(c < BigNum::power_of_two(32)) || k < 2 * c.bit_length() + 2;
   }
   if (small) expect.status = ST_BAD_SIZE;
   else if (even) expect.status = ST_EVEN_MODULUS;
@@ -188,17 +205,20 @@ JobExpect evaluate_job(const Descriptor& desc, const MemView& mem) {
       check = ref::mod_mul(ref::mod_exp(a, x, n), ref::mod_exp(b, y, n), n);
       break;
     case OP_CRT: {
+      // Garner recombination, then the verification s^e = c (mod N)
       BigNum mp = BigNum::mod_exp(a, dp, p), mq = BigNum::mod_exp(a, dq, q);
       BigNum mq_p = BigNum::mod(mq, p);
       BigNum diff = BigNum::mod(BigNum::sub(BigNum::add(mp, p), mq_p), p);
       BigNum h = BigNum::mod_mul(qinv, diff, p);
       result = BigNum::add(mq, BigNum::mul(h, q));
-      check = result;
-      if (!(result < n) || BigNum::mod_exp(result, e, n) != BigNum::mod(a, n) ||
-          ref::mod_exp(result, e, n) != ref::mod(a, n)) {
+      bool verified = result < n && BigNum::mod_exp(result, e, n) == a;
+      bool ref_verified = result < n && ref::mod_exp(result, e, n) == a;
+      if (verified != ref_verified) throw std::runtime_error("model and OpenSSL disagree on the CRT verification");
+      if (!verified) {
         expect.status = ST_FAULT_VERIFY;
         return expect;
       }
+      check = crt_reference(p, q, dp, dq, qinv, n, e, a);
       break;
     }
   }

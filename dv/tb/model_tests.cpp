@@ -4,6 +4,7 @@
 
 #include "axi_mem.h"
 #include "cases.h"
+#include "keys.h"
 #include "model.h"
 #include "ref_openssl.h"
 
@@ -200,6 +201,271 @@ unsigned model_checks(const Case& c) {
   return counter.errors;
 }
 
+// JOB MODEL: CRT, MULTIEXP AND FOLD
+
+// Lays out one job's operands in a fake memory from 0x10000 upward.
+struct JobWriter {
+  FakeMemory memory;
+  Descriptor desc;
+  uint64_t next = 0x10000;
+
+  void put(unsigned pointer, const BigNum& value, size_t length) {
+    desc.set(pointer, 8, next + 3);
+    memory.put(next + 3, value.to_be(length));
+    next += (length + 64) & ~15ull;
+  }
+  void head(uint8_t opcode, uint8_t flags, unsigned window, unsigned s) {
+    desc.set(D_OPCODE, 1, opcode);
+    desc.set(D_FLAGS, 1, flags);
+    desc.set(D_WINDOW, 1, window);
+    desc.set(D_NWORDS, 2, s);
+    desc.set(D_PTR_RESULT, 8, 0x9000000);
+  }
+  // Word counts from the key unless given
+  void crt(const CrtKey& key, const BigNum& c, unsigned window, uint8_t flags, unsigned e_bits, unsigned pw = 0,
+           unsigned qw = 0, unsigned s = 0) {
+    if (!pw) pw = (key.p.bit_length() + 63) / 64;
+    if (!qw) qw = (key.q.bit_length() + 63) / 64;
+    if (!s) s = (key.n.bit_length() + 63) / 64;
+    head(OP_CRT, flags, window, s);
+    desc.set(D_PWORDS, 2, pw);
+    desc.set(D_QWORDS, 2, qw);
+    desc.set(D_EBITS, 2, e_bits);
+    put(D_PTR_P, key.p, 8 * pw);
+    put(D_PTR_Q, key.q, 8 * qw);
+    put(D_PTR_X, key.dp, 8 * pw);
+    put(D_PTR_Y, key.dq, 8 * qw);
+    put(D_PTR_QINV, key.qinv, 8 * pw);
+    put(D_PTR_N, key.n, 8 * s);
+    put(D_PTR_E, key.e, (e_bits + 7) / 8);
+    put(D_PTR_A, c, 8 * s);
+    if (key.n.is_odd() && key.p.is_odd() && key.q.is_odd()) {
+      put(D_PTR_R2N, r_squared(key.n, s), 8 * s);
+      put(D_PTR_R2P, r_squared(key.p, pw), 8 * pw);
+      put(D_PTR_R2Q, r_squared(key.q, qw), 8 * qw);
+    }
+  }
+  void two_base(uint8_t opcode, uint8_t flags, unsigned window, unsigned s, const BigNum& n, const BigNum& a,
+                const BigNum& b, const BigNum& x, unsigned x_bits, const BigNum& y, unsigned y_bits) {
+    head(opcode, flags, window, s);
+    desc.set(D_XBITS, 2, x_bits);
+    desc.set(D_YBITS, 2, y_bits);
+    put(D_PTR_N, n, 8 * s);
+    put(D_PTR_A, a, 8 * s);
+    put(D_PTR_B, b, 8 * s);
+    put(D_PTR_X, x, (x_bits + 7) / 8);
+    put(D_PTR_Y, y, (y_bits + 7) / 8);
+  }
+  JobExpect run() { return evaluate_job(desc, memory.view()); }
+};
+
+BigNum result_of(const JobExpect& e) { return BigNum::from_be(e.result.data(), e.result.size()); }
+
+// c^d mod N with d from OpenSSL's inverse, apart from the model's Garner step
+BigNum plain_rsa(const CrtKey& key, const BigNum& c) {
+  BigNum lambda = ref::lcm(BigNum::sub(key.p, BigNum(1)), BigNum::sub(key.q, BigNum(1)));
+  return ref::mod_exp(c, ref::mod_inverse(key.e, lambda), key.n);
+}
+
+unsigned model_jobs(const Case& c) {
+  Counter counter;
+  std::mt19937_64 rng(c.seed());
+  auto expect = [&](const std::string& what, unsigned got, unsigned want) {
+    counter.check(got == want, what + ": " + status_name(got) + ", expected " + status_name(want));
+  };
+
+  // CRT over sizes, orders, unequal halves and exponent forms
+  struct Shape {
+    unsigned p_bits, q_bits;
+    KeyForm form;
+    bool p_above_q;
+  };
+  const Shape shapes[] = {
+      {128, 128, KeyForm::STANDARD, false}, {128, 128, KeyForm::STANDARD, true}, {64, 64, KeyForm::ONE, false},
+      {128, 128, KeyForm::ONES, true},      {64, 448, KeyForm::STANDARD, false}, {448, 64, KeyForm::STANDARD, true},
+      {88, 216, KeyForm::STANDARD, true},   {1024, 1024, KeyForm::STANDARD, false},
+  };
+  for (const Shape& shape : shapes) {
+    KeyRequest request;
+    request.p_bits = shape.p_bits;
+    request.q_bits = shape.q_bits;
+    request.form = shape.form;
+    request.p_above_q = shape.p_above_q;
+    CrtKey key = make_crt_key(rng, request);
+    const unsigned e_bits = std::max(17u, key.e.bit_length());
+    const BigNum n1 = BigNum::sub(key.n, BigNum(1));
+    const BigNum bases[] = {BigNum(0), BigNum(1), n1, BigNum::random_below(key.n, rng)};
+    for (const BigNum& base : bases) {
+      std::string where = "CRT p " + std::to_string(shape.p_bits) + " q " + std::to_string(shape.q_bits) +
+                          " c " + base.to_hex().substr(0, 8);
+      JobWriter job;
+      job.crt(key, base, 1 + unsigned(rng() % 5), FLAG_R2N | FLAG_R2P, e_bits);
+      JobExpect e = job.run();
+      expect(where, e.status, ST_OK);
+      if (e.status != ST_OK) continue;
+      counter.check(result_of(e) == plain_rsa(key, base), where + ": result differs from OpenSSL c^d mod N");
+      counter.check(ref::rsa_private(key.p, key.q, key.dp, key.dq, key.qinv, key.n, key.e, base) == result_of(e),
+                    where + ": result differs from RSA_private_decrypt");
+      counter.check(e.reads.size() == 10, where + ": CRT reads eight operands and two R^2");
+    }
+  }
+
+  // CRT argument checks in their order
+  {
+    KeyRequest request;
+    request.p_bits = 128;
+    request.q_bits = 192;
+    CrtKey key = make_crt_key(rng, request);
+    const BigNum c0 = BigNum::random_below(key.n, rng);
+    typedef std::function<void(CrtKey&, BigNum&)> KeyChange;
+    typedef std::function<void(JobWriter&)> DescChange;
+    auto status = [&](KeyChange key_change, DescChange desc_change) {
+      CrtKey k = key;
+      BigNum base = c0;
+      key_change(k, base);
+      JobWriter job;
+      job.crt(k, base, 3, 0, 17, 2, 3, 5);
+      desc_change(job);
+      return job.run().status;
+    };
+    auto key_only = [&](KeyChange change) { return status(change, [](JobWriter&) {}); };
+    auto desc_only = [&](DescChange change) { return status([](CrtKey&, BigNum&) {}, change); };
+    auto field = [&](unsigned offset, unsigned width, uint64_t value) {
+      return desc_only([=](JobWriter& j) { j.desc.set(offset, width, value); });
+    };
+    expect("CRT clean", field(D_XBITS, 2, 0x7777), ST_OK);
+    expect("CRT FOLD", field(D_FLAGS, 1, FLAG_FOLD | FLAG_R2P), ST_BAD_OPCODE);
+    expect("CRT P_WORDS 0", field(D_PWORDS, 2, 0), ST_BAD_SIZE);
+    expect("CRT P_WORDS 33", field(D_PWORDS, 2, 33), ST_BAD_SIZE);
+    expect("CRT Q_WORDS 33", field(D_QWORDS, 2, 33), ST_BAD_SIZE);
+    expect("CRT N_WORDS P+Q+1", field(D_NWORDS, 2, 6), ST_BAD_SIZE);
+    expect("CRT N_WORDS P+Q-2", field(D_NWORDS, 2, 3), ST_BAD_SIZE);
+    expect("CRT E_BITS 0", field(D_EBITS, 2, 0), ST_BAD_SIZE);
+    expect("CRT E_BITS 4097", field(D_EBITS, 2, 4097), ST_BAD_SIZE);
+    expect("CRT bus error in dp", desc_only([](JobWriter& j) {
+             uint64_t middle = j.desc.ptr(D_PTR_X) + 8;
+             j.memory.errors.push_back({middle, middle + 1});
+           }),
+           ST_BUS_ERROR);
+    expect("CRT top word of p zero", key_only([](CrtKey& k, BigNum&) { k.p = BigNum(0xffffffffffffffc5ull); }),
+           ST_BAD_SIZE);
+    expect("CRT even p", key_only([](CrtKey& k, BigNum&) { k.p = BigNum::add(k.p, BigNum(1)); }), ST_EVEN_MODULUS);
+    expect("CRT even q", key_only([](CrtKey& k, BigNum&) { k.q = BigNum::add(k.q, BigNum(1)); }), ST_EVEN_MODULUS);
+    expect("CRT even N", key_only([](CrtKey& k, BigNum&) { k.n = BigNum::add(k.n, BigNum(1)); }), ST_EVEN_MODULUS);
+    expect("CRT zero dp", key_only([](CrtKey& k, BigNum&) { k.dp = BigNum(0); }), ST_ZERO_EXPONENT);
+    expect("CRT zero dq", key_only([](CrtKey& k, BigNum&) { k.dq = BigNum(0); }), ST_ZERO_EXPONENT);
+    expect("CRT zero e", key_only([](CrtKey& k, BigNum&) { k.e = BigNum(0); }), ST_ZERO_EXPONENT);
+    expect("CRT e zero below E_BITS", key_only([](CrtKey& k, BigNum&) { k.e = BigNum(0x20000); }), ST_ZERO_EXPONENT);
+    expect("CRT c = N", key_only([](CrtKey& k, BigNum& base) { base = k.n; }), ST_BASE_RANGE);
+    expect("CRT even p before zero dp", key_only([](CrtKey& k, BigNum&) {
+             k.p = BigNum::add(k.p, BigNum(1));
+             k.dp = BigNum(0);
+           }),
+           ST_EVEN_MODULUS);
+    expect("CRT zero e before c = N", key_only([](CrtKey& k, BigNum& base) {
+             k.e = BigNum(0);
+             base = k.n;
+           }),
+           ST_ZERO_EXPONENT);
+    expect("CRT wrong dp", key_only([](CrtKey& k, BigNum&) { k.dp = BigNum::add(k.dp, BigNum(2)); }),
+           ST_FAULT_VERIFY);
+    expect("CRT wrong qinv", key_only([](CrtKey& k, BigNum&) { k.qinv = BigNum::add(k.qinv, BigNum(1)); }),
+           ST_FAULT_VERIFY);
+  }
+
+  // MULTIEXP and FOLD against OpenSSL
+  for (unsigned round = 0; round < 40; round++) {
+    const unsigned s = 1 + unsigned(rng() % 8);
+    const bool fold = round % 2;
+    BigNum n;
+    if (fold) {
+      unsigned k = 64 * s - unsigned(rng() % 40);
+      if (k < 8) k = 64;
+      unsigned m = std::min(32u, (k - 2) / 2);
+      BigNum cc = BigNum::random_bits(m, rng);
+      if (!cc.is_odd()) cc = BigNum::add(cc, BigNum(1));
+      n = BigNum::sub(BigNum::power_of_two(k), cc);
+    } else {
+      n = BigNum::random_bits(64 * s, rng);
+      if (!n.bit(64 * s - 1)) n = BigNum::add(n, BigNum::power_of_two(64 * s - 1));
+      if (!n.is_odd()) n = BigNum::add(n, BigNum(1));
+    }
+    const unsigned ns = (n.bit_length() + 63) / 64;
+    const unsigned x_bits = 1 + unsigned(rng() % 300), y_bits = 1 + unsigned(rng() % 300);
+    BigNum a = round % 5 == 0 ? BigNum(0) : BigNum::random_below(n, rng);
+    BigNum b = round % 7 == 0 ? BigNum::sub(n, BigNum(1)) : BigNum::random_below(n, rng);
+    BigNum x = round % 3 == 0 ? BigNum::sub(BigNum::power_of_two(x_bits), BigNum(1)) : BigNum::random_bits(x_bits, rng);
+    BigNum y = round % 4 == 0 ? BigNum(1) : BigNum::random_bits(y_bits, rng);
+    if (x.is_zero()) x = BigNum(1);
+    if (y.is_zero()) y = BigNum(1);
+    const uint8_t opcode = round % 3 == 2 ? OP_MODMUL : OP_MULTIEXP;
+    JobWriter job;
+    job.two_base(opcode, fold ? FLAG_FOLD : 0, 1 + round % 5, ns, n, a, b, x, x_bits, y, y_bits);
+    JobExpect e = job.run();
+    std::string where = std::string(opcode == OP_MODMUL ? "MODMUL" : "MULTIEXP") + (fold ? " FOLD" : "") +
+                        " round " + std::to_string(round) + " k " + std::to_string(n.bit_length());
+    expect(where, e.status, ST_OK);
+    if (e.status != ST_OK) continue;
+    BigNum want = opcode == OP_MODMUL ? ref::mod_mul(a, b, n)
+                                      : ref::mod_mul(ref::mod_exp(a, x, n), ref::mod_exp(b, y, n), n);
+    counter.check(result_of(e) == want, where + ": result differs from OpenSSL");
+  }
+
+  // FOLD_FORM edges: c below 2^32 and k >= 2m + 2
+  struct FoldEdge {
+    unsigned k;
+    uint64_t c;
+    uint8_t status;
+  };
+  const FoldEdge edges[] = {
+      {64, (1ull << 31) - 1, ST_OK},      {64, (1ull << 31) + 1, ST_FOLD_FORM}, {40, (1ull << 19) - 1, ST_OK},
+      {40, (1ull << 19) + 1, ST_FOLD_FORM}, {65, (1ull << 31) - 1, ST_OK},    {65, (1ull << 31) + 1, ST_FOLD_FORM},
+      {66, (1ull << 32) - 1, ST_OK},      {66, (1ull << 32) + 1, ST_FOLD_FORM}, {4096, (1ull << 32) - 1, ST_OK},
+      {4096, (1ull << 32) + 1, ST_FOLD_FORM}, {4096, 1ull << 32, ST_EVEN_MODULUS}, {128, 1, ST_OK},
+      {2, 1, ST_FOLD_FORM},               {3, 1, ST_FOLD_FORM},               {4, 1, ST_OK},
+  };
+  for (const FoldEdge& edge : edges) {
+    BigNum n = BigNum::sub(BigNum::power_of_two(edge.k), BigNum(edge.c));
+    const unsigned s = (edge.k + 63) / 64;
+    JobWriter job;
+    job.two_base(OP_MODEXP, FLAG_FOLD, 2, s, n, BigNum(2), BigNum(0), BigNum(5), 3, BigNum(0), 0);
+    expect("FOLD k " + std::to_string(edge.k) + " c " + std::to_string(edge.c), job.run().status, edge.status);
+  }
+
+  // Folded values of N = 2^4096 - 17 reach 65 words
+  {
+    BigNum n = BigNum::sub(BigNum::power_of_two(4096), BigNum(17));
+    BigNum a = BigNum::sub(n, BigNum(5));
+    JobWriter job;
+    job.two_base(OP_MODEXP, FLAG_FOLD, 2, 64, n, a, BigNum(0), BigNum(4), 3, BigNum(0), 0);
+    JobExpect e = job.run();
+    expect("FOLD 2^4096 - 17", e.status, ST_OK);
+    if (e.status == ST_OK) counter.check(result_of(e) == BigNum(625), "(N - 5)^4 mod N is 625");
+  }
+
+  // MULTIEXP argument checks
+  {
+    BigNum n = BigNum::add(BigNum::power_of_two(127), BigNum(0x1235));
+    auto status = [&](std::function<void(JobWriter&)> change, BigNum b, BigNum y) {
+      JobWriter job;
+      job.two_base(OP_MULTIEXP, 0, 4, 2, n, BigNum(3), b, BigNum(9), 8, y, 12);
+      change(job);
+      return job.run().status;
+    };
+    auto none = [](JobWriter&) {};
+    expect("MULTIEXP clean", status(none, BigNum(5), BigNum(7)), ST_OK);
+    expect("MULTIEXP Y_BITS 0", status([](JobWriter& j) { j.desc.set(D_YBITS, 2, 0); }, BigNum(5), BigNum(7)),
+           ST_BAD_SIZE);
+    expect("MULTIEXP Y_BITS 4097", status([](JobWriter& j) { j.desc.set(D_YBITS, 2, 4097); }, BigNum(5), BigNum(7)),
+           ST_BAD_SIZE);
+    expect("MULTIEXP zero Y", status(none, BigNum(5), BigNum(0x1000)), ST_ZERO_EXPONENT);
+    expect("MULTIEXP B = N", status(none, n, BigNum(7)), ST_BASE_RANGE);
+    expect("MULTIEXP window 5", status([](JobWriter& j) { j.desc.set(D_WINDOW, 1, 5); }, BigNum(5), BigNum(7)),
+           ST_OK);
+  }
+  return counter.errors;
+}
+
 // MEMORY MODEL
 
 struct Recorder : MemListener {
@@ -343,5 +609,6 @@ unsigned memory_selftest(const Case& c) {
 void register_model_tests() {
   test_registry()["model_selftest"] = model_selftest;
   test_registry()["model_checks"] = model_checks;
+  test_registry()["model_jobs"] = model_jobs;
   test_registry()["memory_selftest"] = memory_selftest;
 }

@@ -19,7 +19,7 @@ int main(int argc, char** argv) {
         return 1;
       }
       for (const Case& c : more) {
-        if (c.test == "model_selftest" || c.test == "model_checks" || c.test == "memory_selftest")
+        if (c.test.rfind("model_", 0) == 0 || c.test == "memory_selftest")
           cases.push_back(c);
       }
     }

@@ -11,7 +11,7 @@ TB_CXX        ?= g++
 TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
 TB_RUN_ARGS   ?=
 TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
-TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp)
+TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp keys.cpp)
 TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 
 # Bound checkers, in the order Verilator reads them
