@@ -30,6 +30,7 @@ enum : uint32_t {
   R_BUSY_LO = 0x028,
   R_BUSY_HI = 0x02c,
   R_CNT_FIRST = 0x030,
+  R_CNT_VERIFY = 0x040,
   R_CNT_WDOG = 0x044,
   R_CNT_RETRY = 0x048,
   R_CNT_LAST = 0x048,

@@ -1,5 +1,6 @@
 #include "cases.h"
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <fstream>
@@ -80,8 +81,28 @@ std::map<std::string, TestFn>& test_registry() {
   return registry;
 }
 
-int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop_on_failure) {
-  unsigned passed = 0, failed = 0;
+std::vector<std::string> read_known(const std::string& path, std::string* error) {
+  std::vector<std::string> names;
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open " + path;
+    return names;
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    size_t hash = line.find('#');
+    if (hash != std::string::npos) line.resize(hash);
+    std::stringstream stream(line);
+    std::string suite, list, name;
+    if (stream >> suite >> list >> name && suite == "top") names.push_back(name);
+  }
+  return names;
+}
+
+int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop_on_failure,
+              const std::vector<std::string>& known) {
+  unsigned passed = 0, failed = 0, known_failed = 0;
+  std::vector<std::string> now_passing;
   for (const Case& c : cases) {
     if (!only.empty() && c.name != only) continue;
     auto it = test_registry().find(c.test);
@@ -100,12 +121,23 @@ int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop
         errors++;
       }
     }
+    const bool listed = std::find(known.begin(), known.end(), c.name) != known.end();
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-    printf("%s %s (%u errors, %.1f s)\n", errors ? "FAIL" : "PASS", c.name.c_str(), errors, seconds);
+    printf("%s %s (%u errors, %.1f s)\n", errors ? (listed ? "KNOWN" : "FAIL") : "PASS", c.name.c_str(), errors,
+           seconds);
     fflush(stdout);
-    (errors ? failed : passed)++;
-    if (errors && stop_on_failure) break;
+    if (!errors) {
+      passed++;
+      if (listed) now_passing.push_back(c.name);
+    } else if (listed) {
+      known_failed++;
+    } else {
+      failed++;
+      if (stop_on_failure) break;
+    }
   }
+  for (const std::string& name : now_passing) printf("known issue %s now passes\n", name.c_str());
+  if (known_failed) printf("top: %u listed known failures\n", known_failed);
   printf("top: %u passed, %u failed\n", passed, failed);
-  return (failed || !passed) ? 1 : 0;
+  return (failed || !(passed + known_failed)) ? 1 : 0;
 }

@@ -27,4 +27,9 @@ std::map<std::string, TestFn>& test_registry();
 void register_model_tests();
 void register_top_tests();
 
-int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop_on_failure);
+// Case names of the top-level suite in a known-failure list ("top <list> <case> reason")
+std::vector<std::string> read_known(const std::string& path, std::string* error);
+
+// A listed case that fails is reported apart and neither stops the run nor fails it.
+int run_cases(const std::vector<Case>& cases, const std::string& only, bool stop_on_failure,
+              const std::vector<std::string>& known = {});

@@ -46,4 +46,4 @@ test-top-model: $(TB_SELFTEST)
 
 test-top:
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
-	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) $(TB_CASES)
+	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) --known dv/tests/known_failures.list $(TB_CASES)

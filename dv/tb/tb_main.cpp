@@ -9,12 +9,21 @@ int main(int argc, char** argv) {
   std::vector<Case> cases;
   std::string only;
   bool stop_on_failure = false;
+  std::vector<std::string> known;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "--only" && i + 1 < argc) {
       only = argv[++i];
     } else if (arg == "--stop-on-failure") {
       stop_on_failure = true;
+    } else if (arg == "--known" && i + 1 < argc) {
+      std::string error;
+      known = read_known(argv[++i], &error);
+      if (!error.empty()) {
+        printf("ERROR: %s\n", error.c_str());
+        printf("top: 0 passed, 1 failed\n");
+        return 1;
+      }
     } else if (arg.rfind("+", 0) == 0) {
       continue;
     } else {
@@ -30,5 +39,5 @@ int main(int argc, char** argv) {
   }
   register_model_tests();
   register_top_tests();
-  return run_cases(cases, only, stop_on_failure);
+  return run_cases(cases, only, stop_on_failure, known);
 }

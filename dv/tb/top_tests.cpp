@@ -4,6 +4,7 @@
 
 #include "bench.h"
 #include "cases.h"
+#include "keys.h"
 #include "ref_openssl.h"
 
 namespace {
@@ -89,8 +90,9 @@ struct JobSpec {
   uint8_t flags = 0;
   unsigned window = 1;
   unsigned s = 1;
-  BigNum n, a, b, x;
+  BigNum n, a, b, x, y;
   unsigned x_bits = 1;
+  unsigned y_bits = 1;  // MULTIEXP
   int align = -1;         // operand alignment mod 16, -1 random
   int result_align = -1;  // result alignment mod 16, -1 random
   bool r2n = false;
@@ -124,19 +126,133 @@ Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec) {
     if (spec.garbage_above && spec.x_bits % 8) x_bytes[0] |= uint8_t(0xff << (spec.x_bits % 8));
     d.set(D_PTR_X, 8, placer.place(x_bytes, spec.align));
   }
+  if (spec.opcode == OP_MULTIEXP) {
+    d.set(D_YBITS, 2, spec.y_bits);
+    std::vector<uint8_t> y_bytes = spec.y.low_bits(spec.y_bits).to_be((spec.y_bits + 7) / 8);
+    if (spec.garbage_above && spec.y_bits % 8) y_bytes[0] |= uint8_t(0xfe << (spec.y_bits % 8));
+    d.set(D_PTR_Y, 8, placer.place(y_bytes, spec.align));
+  }
   if (spec.r2n) d.set(D_PTR_R2N, 8, placer.place(r_squared(spec.n, spec.s).to_be(length), spec.align));
   d.set(D_PTR_RESULT, 8, placer.reserve(length, spec.result_align));
   return d;
 }
 
-// Cycle allowance for a job, from the watchdog bound of the architecture note
+// CRT JOBS
+
+struct CrtSpec {
+  CrtKey key;
+  BigNum c;
+  unsigned window = 5;
+  uint8_t flags = 0;      // R2N, R2P, R2Q
+  unsigned e_bits = 17;
+  unsigned p_words = 0, q_words = 0, s = 0;  // from the key when 0
+  int align = -1;
+  int result_align = -1;
+  bool junk_sizes = false;  // X_BITS and Y_BITS are unused by CRT
+  bool wrong_r2p = false;   // supply R^2 mod p plus one
+};
+
+CrtSpec crt_spec(const CrtKey& key, const BigNum& c, unsigned window, uint8_t flags) {
+  CrtSpec spec;
+  spec.key = key;
+  spec.c = c;
+  spec.window = window;
+  spec.flags = flags;
+  spec.e_bits = std::max(17u, key.e.bit_length());
+  return spec;
+}
+
+Descriptor build_crt(Bench& bench, Placer& placer, const CrtSpec& spec) {
+  std::mt19937_64& rng = bench.rng();
+  const CrtKey& key = spec.key;
+  const unsigned pw = spec.p_words ? spec.p_words : (key.p.bit_length() + 63) / 64;
+  const unsigned qw = spec.q_words ? spec.q_words : (key.q.bit_length() + 63) / 64;
+  const unsigned s = spec.s ? spec.s : (key.n.bit_length() + 63) / 64;
+  Descriptor d;
+  d.set(D_OPCODE, 1, OP_CRT);
+  d.set(D_FLAGS, 1, spec.flags);
+  d.set(D_WINDOW, 1, spec.window);
+  d.set(D_TAG, 4, rng() & 0xffffffff);
+  d.set(D_NWORDS, 2, s);
+  d.set(D_PWORDS, 2, pw);
+  d.set(D_QWORDS, 2, qw);
+  d.set(D_EBITS, 2, spec.e_bits);
+  if (spec.junk_sizes) {
+    d.set(D_XBITS, 2, rng() & 0xffff);
+    d.set(D_YBITS, 2, rng() & 0xffff);
+  }
+  for (unsigned offset = D_PTR_RESULT; offset < 128; offset += 8) d.set(offset, 8, 0x0000000700000000ull + rng() % 0x100000);
+
+  d.set(D_PTR_P, 8, placer.place(key.p.to_be(8ull * pw), spec.align));
+  d.set(D_PTR_Q, 8, placer.place(key.q.to_be(8ull * qw), spec.align));
+  d.set(D_PTR_X, 8, placer.place(key.dp.to_be(8ull * pw), spec.align));
+  d.set(D_PTR_Y, 8, placer.place(key.dq.to_be(8ull * qw), spec.align));
+  d.set(D_PTR_QINV, 8, placer.place(key.qinv.to_be(8ull * pw), spec.align));
+  d.set(D_PTR_N, 8, placer.place(key.n.to_be(8ull * s), spec.align));
+  std::vector<uint8_t> e_bytes = key.e.low_bits(spec.e_bits).to_be((spec.e_bits + 7) / 8);
+  if (spec.e_bits % 8) e_bytes[0] |= uint8_t(0xff << (spec.e_bits % 8));
+  d.set(D_PTR_E, 8, placer.place(e_bytes, spec.align));
+  d.set(D_PTR_A, 8, placer.place(spec.c.to_be(8ull * s), spec.align));
+  if (spec.flags & FLAG_R2N) d.set(D_PTR_R2N, 8, placer.place(r_squared(key.n, s).to_be(8ull * s), spec.align));
+  if (spec.flags & FLAG_R2P) {
+    BigNum r2p = r_squared(key.p, pw);
+    if (spec.wrong_r2p) r2p = BigNum::add(r2p, BigNum(1));
+    d.set(D_PTR_R2P, 8, placer.place(r2p.to_be(8ull * pw), spec.align));
+  }
+  if (spec.flags & FLAG_R2Q) d.set(D_PTR_R2Q, 8, placer.place(r_squared(key.q, qw).to_be(8ull * qw), spec.align));
+  d.set(D_PTR_RESULT, 8, placer.reserve(8ull * s, spec.result_align));
+  return d;
+}
+
+// Key whose halves have the given bit lengths, from the case's generator
+CrtKey key_for(std::mt19937_64& rng, unsigned p_bits, unsigned q_bits, KeyForm form, bool p_above_q,
+               const BigNum& e = BigNum(65537)) {
+  KeyRequest request;
+  request.p_bits = p_bits;
+  request.q_bits = q_bits;
+  request.form = form;
+  request.p_above_q = p_above_q;
+  request.e = e;
+  return make_crt_key(rng, request);
+}
+
+// Cycle allowance for a job. The architecture note gives the schedule of
+// MODEXP and MODMUL only, so the other jobs get a generous count of products:
+// two full-length windowed chains and a w = 2 verification for CRT, the joint
+// two-bit window for MULTIEXP, and three word-serial folds per FOLD product.
 uint64_t job_allowance(const Descriptor& d) {
-  uint64_t length = d.n_words() + 1;
-  uint64_t products = (d.opcode() == OP_MODEXP || d.opcode() == OP_MODMUL) && d.n_words() >= 1 && d.n_words() <= 64 &&
-                              d.window() >= 1 && d.window() <= 5 && d.x_bits() >= 1
-                          ? schedule_products(d)
-                          : 4;
-  return 2 * products * length * (length + 73) + 16 * 8 * (length + 8) + 200 * 8 * (length + 8) + 20000;
+  const uint64_t s = std::min<uint64_t>(std::max<uint64_t>(d.n_words(), 1), 64), length = s + 1;
+  const uint64_t w = std::min<uint64_t>(std::max<uint64_t>(d.window(), 1), 5);
+  auto array_cycles = [](uint64_t products, uint64_t l) { return 2 * products * l * (l + 73); };
+  uint64_t cycles = 16 * 8 * (length + 8) + 200 * 8 * (length + 8) + 20000;
+  uint64_t products = 4;
+  switch (d.opcode()) {
+    case OP_MODEXP:
+    case OP_MODMUL:
+      if (d.n_words() >= 1 && d.n_words() <= 64 && d.window() >= 1 && d.window() <= 5 && d.x_bits() >= 1)
+        products = schedule_products(d);
+      break;
+    case OP_MULTIEXP: {
+      const uint64_t v = std::min<uint64_t>(w, 2);
+      const uint64_t bits = std::max<uint64_t>(std::max(d.x_bits(), d.y_bits()), 1);
+      products = (1u << (2 * v)) + 8 + (bits + v - 1) / v * (v + 1) + 16;
+      break;
+    }
+    case OP_CRT: {
+      const uint64_t pw = std::min(std::max(d.p_words(), 1u), 32u), qw = std::min(std::max(d.q_words(), 1u), 32u);
+      for (uint64_t half : {pw, qw}) {
+        const uint64_t half_products = 32 + (64 * half + w - 1) / w * (w + 1) + 4 * (length / (half + 1) + 3) + 32;
+        cycles += array_cycles(half_products, half + 1);
+      }
+      const uint64_t e_bits = std::min(std::max(d.e_bits(), 1u), 4096u);
+      products = 8 + (e_bits + 1) / 2 * 3 + 24;
+      cycles += 64 * 8 * (length + 8);
+      break;
+    }
+  }
+  cycles += array_cycles(products, length);
+  if (d.flags() & FLAG_FOLD) cycles += 2 * products * (1000 + 24 * length);
+  return cycles;
 }
 
 uint64_t allowance(Bench& bench) {
@@ -614,6 +730,19 @@ unsigned test_bus_errors(const Case& c) {
 
 // TIMING EQUALITY
 
+BigNum fold_modulus(unsigned k, uint64_t c) { return BigNum::sub(BigNum::power_of_two(k), BigNum(c)); }
+
+// Largest bit length of c that FOLD accepts at a modulus of k bits
+unsigned fold_c_bits(unsigned k) { return std::min(32u, (k - 2) / 2); }
+
+// Random odd c of at most `bits` bits
+uint64_t random_fold_c(std::mt19937_64& rng, unsigned bits) {
+  uint64_t c = bits >= 64 ? rng() : rng() & ((1ull << bits) - 1);
+  return c | 1;
+}
+
+// Jobs of equal opcode, sizes, w and flags whose exponents and bases differ
+// must take equal CYCLES.
 unsigned test_timing(const Case& c) {
   BenchOptions o = options(c);
   o.bp = Backpressure();
@@ -621,45 +750,93 @@ unsigned test_timing(const Case& c) {
   start(bench);
   Placer placer(bench, true);
   std::mt19937_64& rng = bench.rng();
+  const std::string op = c.text("op", "modexp");
+  const bool fold = c.get("fold", 0);
   const unsigned s = unsigned(c.get("s", 4));
   const std::vector<long> windows = c.list("w", {1, 2, 3, 4, 5});
   const unsigned x_bits = unsigned(c.get("xbits", 64 * s));
   const bool r2n = c.get("r2n", 1);
+  const unsigned half_words = unsigned(c.get("half", 2));
+  const unsigned k = unsigned(c.get("k", 64 * s));
 
   std::vector<std::vector<int>> groups;
   for (long w : windows) {
     std::vector<int> group;
-    for (int kind = 0; kind < 4; kind++) {
-      JobSpec spec;
-      spec.s = s;
-      spec.window = unsigned(w);
-      spec.r2n = r2n;
-      spec.x_bits = x_bits;
-      spec.align = 5;
-      spec.result_align = 11;
-      spec.n = random_modulus(s, rng, kind % 2);
-      spec.a = kind == 3 ? BigNum(0) : BigNum::random_below(spec.n, rng);
-      if (c.text("op", "modexp") == "modmul") {
-        spec.opcode = OP_MODMUL;
-        spec.b = kind == 1 ? BigNum::sub(spec.n, BigNum(1)) : BigNum::random_below(spec.n, rng);
+    auto add = [&](const Descriptor& d, const std::string& name) {
+      group.push_back(bench.add_job(0, d, "timing " + op + (fold ? " fold " : " ") + name + " w=" + std::to_string(w)));
+    };
+    if (op == "crt") {
+      // exponents 1, all ones and random, e from 1 to all ones, c from 0 to N - 1
+      const unsigned bits = 64 * half_words, e_bits = 2 * bits;
+      const uint8_t flags = r2n ? (FLAG_R2N | FLAG_R2P | FLAG_R2Q) : 0;
+      BigNum e_ones = all_ones(e_bits);
+      BigNum e_random = BigNum::add(BigNum::random_bits(e_bits, rng), BigNum::power_of_two(e_bits - 1));
+      if (e_random.bit_length() > e_bits) e_random = BigNum::sub(e_random, BigNum::power_of_two(e_bits - 1));
+      if (!e_random.is_odd()) e_random = BigNum::add(e_random, BigNum(1));
+      struct Member {
+        KeyForm form;
+        BigNum e;
+        int base;  // 0, 1 for N - 1, 2 random
+        const char* name;
+      };
+      const Member members[] = {
+          {KeyForm::ONE, BigNum(1), 2, "dp=dq=e=1"},
+          {KeyForm::ONES, BigNum(0), 2, "dp=dq all ones"},
+          {KeyForm::STANDARD, BigNum(65537), 0, "e=65537 c=0"},
+          {KeyForm::STANDARD, e_ones, 1, "e all ones c=N-1"},
+          {KeyForm::STANDARD, e_random, 2, "e random"},
+      };
+      for (const Member& member : members) {
+        CrtKey key = key_for(rng, bits, bits, member.form, rng() % 2, member.e);
+        BigNum base = member.base == 0 ? BigNum(0)
+                      : member.base == 1 ? BigNum::sub(key.n, BigNum(1))
+                                         : BigNum::random_below(key.n, rng);
+        CrtSpec spec = crt_spec(key, base, unsigned(w), flags);
+        spec.e_bits = e_bits;
+        spec.align = 5;
+        spec.result_align = 11;
+        add(build_crt(bench, placer, spec), member.name);
       }
-      const char* names[] = {"exp-1 padded", "all ones", "random", "random base-0"};
-      spec.x = kind == 0 ? BigNum(1) : kind == 1 ? all_ones(x_bits) : BigNum::random_bits(x_bits, rng);
-      if (spec.x.is_zero()) spec.x = BigNum(2);
-      group.push_back(bench.add_job(0, build(bench, placer, spec),
-                                    std::string("timing ") + names[kind] + " w=" + std::to_string(w)));
+    } else {
+      for (int kind = 0; kind < 5; kind++) {
+        JobSpec spec;
+        spec.s = s;
+        spec.window = unsigned(w);
+        spec.r2n = r2n;
+        spec.x_bits = x_bits;
+        spec.y_bits = unsigned(c.get("ybits", x_bits));
+        spec.align = 5;
+        spec.result_align = 11;
+        spec.opcode = op == "modmul" ? OP_MODMUL : op == "multiexp" ? OP_MULTIEXP : OP_MODEXP;
+        if (fold) {
+          // c and the bit length of N vary, the word count does not
+          unsigned bits = kind == 4 && k > 64 * (s - 1) + 8 ? k - 5 : k;
+          uint64_t cc = kind == 0 ? 1 : kind == 1 ? (1ull << fold_c_bits(bits)) - 1 : random_fold_c(rng, fold_c_bits(bits));
+          spec.flags = FLAG_FOLD;
+          spec.n = fold_modulus(bits, cc);
+        } else {
+          spec.n = random_modulus(s, rng, kind % 2);
+        }
+        spec.a = kind == 3 ? BigNum(0) : kind == 1 ? BigNum::sub(spec.n, BigNum(1)) : BigNum::random_below(spec.n, rng);
+        spec.b = kind == 1 ? BigNum::sub(spec.n, BigNum(1)) : kind == 3 ? BigNum(0) : BigNum::random_below(spec.n, rng);
+        const char* names[] = {"exp-1 padded", "all ones", "random", "random base-0", "random"};
+        spec.x = kind == 0 ? BigNum(1) : kind == 1 ? all_ones(x_bits) : BigNum::random_bits(x_bits, rng);
+        spec.y = kind == 0 ? all_ones(spec.y_bits) : kind == 1 ? BigNum(1) : BigNum::random_bits(spec.y_bits, rng);
+        if (spec.x.is_zero()) spec.x = BigNum(2);
+        if (spec.y.is_zero()) spec.y = BigNum(2);
+        add(build(bench, placer, spec), names[kind]);
+      }
     }
     groups.push_back(group);
   }
   bool ran = bench.run_jobs(allowance(bench));
   for (const auto& group : groups) {
     const Job& first = bench.jobs()[group[0]];
-    if (!first.completed) continue;
     std::string line = "    w=" + std::to_string(first.desc.window()) + " CYCLES:";
     for (int id : group) {
       const Job& job = bench.jobs()[id];
-      line += " " + std::to_string(job.record.cycles);
-      if (job.completed && job.record.cycles != first.record.cycles)
+      line += " " + (job.completed ? std::to_string(job.record.cycles) + "/" + status_name(job.record.status) : std::string("none"));
+      if (job.completed && first.completed && job.record.cycles != first.record.cycles)
         bench.fail(job.label + ": CYCLES " + std::to_string(job.record.cycles) + " differs from " +
                    std::to_string(first.record.cycles) + " of " + first.label);
     }
@@ -1343,6 +1520,545 @@ unsigned test_watchdog(const Case& c) {
   return finish(bench, ran);
 }
 
+// CRT
+
+// R^2 flags of the three moduli, all eight combinations by index
+uint8_t r2_flags(unsigned index) {
+  return uint8_t(((index & 1) ? FLAG_R2N : 0) | ((index & 2) ? FLAG_R2P : 0) | ((index & 4) ? FLAG_R2Q : 0));
+}
+
+std::string flag_text(uint8_t flags) {
+  std::string text;
+  if (flags & FLAG_FOLD) text += " fold";
+  if (flags & FLAG_R2N) text += " r2n";
+  if (flags & FLAG_R2P) text += " r2p";
+  if (flags & FLAG_R2Q) text += " r2q";
+  return text;
+}
+
+// CRT jobs against OpenSSL's RSA private operation. Each pair of pbits and
+// qbits runs at every listed w, with c, the R^2 flags, the order of p and q
+// and the exponent form changing from job to job.
+unsigned test_crt(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const std::vector<long> p_bits = c.list("pbits", {128});
+  const std::vector<long> q_bits = c.list("qbits", p_bits);
+  const std::vector<long> windows = c.list("w", {1, 2, 3, 4, 5});
+  const long first = c.get("first", 0);  // index offset, so short cases still reach every combination
+  unsigned index = unsigned(first);
+  for (size_t shape = 0; shape < p_bits.size(); shape++) {
+    const unsigned pb = unsigned(p_bits[shape]), qb = unsigned(q_bits[std::min(shape, q_bits.size() - 1)]);
+    for (long w : windows) {
+      const bool equal_words = (pb + 63) / 64 == (qb + 63) / 64;
+      KeyForm form = KeyForm::STANDARD;
+      BigNum e(65537);
+      const char* form_name = "e=65537";
+      if (index % 5 == 3) {
+        form = KeyForm::ONE;
+        form_name = "dp=dq=e=1";
+      } else if (index % 5 == 4 && equal_words) {
+        form = KeyForm::ONES;
+        form_name = "dp=dq all ones";
+      } else if (index % 5 == 2) {
+        e = BigNum(131071);
+        form_name = "e=2^17-1";
+      }
+      CrtKey key = key_for(rng, pb, qb, form, index % 2, e);
+      const unsigned kind = (index / 2) % 4;
+      BigNum base = kind == 0 ? BigNum(0)
+                    : kind == 1 ? BigNum(1)
+                    : kind == 2 ? BigNum::sub(key.n, BigNum(1))
+                                : BigNum::random_below(key.n, rng);
+      const char* base_names[] = {"c=0", "c=1", "c=N-1", "c random"};
+      CrtSpec spec = crt_spec(key, base, unsigned(w), r2_flags(index));
+      spec.junk_sizes = index % 3 == 0;
+      char label[160];
+      snprintf(label, sizeof label, "crt #%u p=%u q=%u bits%s N_WORDS=%u w=%ld %s %s%s", index, key.p.bit_length(),
+               key.q.bit_length(), key.p < key.q ? " p<q" : " p>q", (key.n.bit_length() + 63) / 64, w, form_name,
+               base_names[kind], flag_text(spec.flags).c_str());
+      bench.add_job(0, build_crt(bench, placer, spec), label);
+      index++;
+    }
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// CRT argument checks in their order, bus errors in the middle of key loads
+unsigned test_crt_args(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned pb = unsigned(c.get("pbits", 128)), qb = unsigned(c.get("qbits", 192));
+  const CrtKey key = key_for(rng, pb, qb, KeyForm::STANDARD, false);
+  const unsigned pw = (pb + 63) / 64, qw = (qb + 63) / 64, s = (key.n.bit_length() + 63) / 64;
+
+  typedef std::function<void(CrtSpec&)> SpecChange;
+  typedef std::function<void(Descriptor&)> DescChange;
+  auto add = [&](const std::string& what, SpecChange spec_change, DescChange desc_change) {
+    CrtSpec spec = crt_spec(key, BigNum::random_below(key.n, rng), 3, 0);
+    spec.p_words = pw;
+    spec.q_words = qw;
+    spec.s = s;
+    spec_change(spec);
+    Descriptor d = build_crt(bench, placer, spec);
+    desc_change(d);
+    return bench.add_job(0, d, "crt args: " + what);
+  };
+  auto none_spec = [](CrtSpec&) {};
+  auto none_desc = [](Descriptor&) {};
+  auto field = [&](const std::string& what, unsigned offset, unsigned width, uint64_t value) {
+    add(what, none_spec, [=](Descriptor& d) { d.set(offset, width, value); });
+  };
+  auto value = [&](const std::string& what, SpecChange change) { add(what, change, none_desc); };
+  auto middle_error = [&](const std::string& what, unsigned pointer, uint64_t length, uint32_t resp, uint8_t flags) {
+    add(what, [=](CrtSpec& spec) { spec.flags = flags; }, [&, pointer, length, resp](Descriptor& d) {
+      uint64_t middle = d.ptr(pointer) + length / 2;
+      bench.mem().add_error({middle, middle + 1, resp, true, false});
+    });
+  };
+
+  // check 1
+  field("FOLD with CRT", D_FLAGS, 1, FLAG_FOLD);
+  field("FOLD with CRT and R2P", D_FLAGS, 1, FLAG_FOLD | FLAG_R2P);
+  field("reserved flag 4", D_FLAGS, 1, 0x10);
+  field("reserved bytes 22-23", D_RSVD2, 2, 0x40);
+  add("FOLD before P_WORDS 33", none_spec, [](Descriptor& d) {
+    d.set(D_FLAGS, 1, FLAG_FOLD);
+    d.set(D_PWORDS, 2, 33);
+  });
+  value("clean after check 1", none_spec);
+
+  // check 2
+  field("window 0", D_WINDOW, 1, 0);
+  field("window 6", D_WINDOW, 1, 6);
+  field("P_WORDS 0", D_PWORDS, 2, 0);
+  field("P_WORDS 33", D_PWORDS, 2, 33);
+  field("Q_WORDS 0", D_QWORDS, 2, 0);
+  field("Q_WORDS 33", D_QWORDS, 2, 33);
+  field("N_WORDS P+Q+1", D_NWORDS, 2, pw + qw + 1);
+  field("N_WORDS P+Q-2", D_NWORDS, 2, pw + qw - 2);
+  field("N_WORDS 0", D_NWORDS, 2, 0);
+  field("E_BITS 0", D_EBITS, 2, 0);
+  field("E_BITS 4097", D_EBITS, 2, 4097);
+  value("clean after check 2 with junk X_BITS and Y_BITS", [](CrtSpec& spec) { spec.junk_sizes = true; });
+
+  // check 3: SLVERR halfway through a key fetch
+  middle_error("SLVERR halfway through dp", D_PTR_X, 8ull * pw, RESP_SLVERR, 0);
+  middle_error("DECERR halfway through qinv", D_PTR_QINV, 8ull * pw, RESP_DECERR, 0);
+  middle_error("SLVERR halfway through q", D_PTR_Q, 8ull * qw, RESP_SLVERR, FLAG_R2N);
+  middle_error("SLVERR halfway through R2 mod q", D_PTR_R2Q, 8ull * qw, RESP_SLVERR, FLAG_R2Q | FLAG_R2P);
+  add("bus error in c before even p", [](CrtSpec& spec) { spec.key.p = BigNum::add(spec.key.p, BigNum(1)); },
+      [&](Descriptor& d) {
+        uint64_t middle = d.ptr(D_PTR_A) + 4 * s;
+        bench.mem().add_error({middle, middle + 1, RESP_DECERR, true, false});
+      });
+  value("clean after bus errors", [](CrtSpec& spec) { spec.flags = FLAG_R2P | FLAG_R2Q | FLAG_R2N; });
+
+  // checks 4 to 7
+  value("top word of p zero", [](CrtSpec& spec) { spec.key.p = BigNum(0xffffffffffffffc5ull); });
+  value("top word of N zero", [&](CrtSpec& spec) { spec.key.n = spec.key.n.low_bits(64 * (s - 1) - 3); });
+  value("q = 1 in one word", [&](CrtSpec& spec) {
+    spec.key.q = BigNum(1);
+    spec.key.dq = BigNum(3);
+    spec.c = BigNum(5);
+    spec.q_words = 1;
+    spec.s = pw + 1;
+    spec.key.n = BigNum::add(spec.key.n.low_bits(64 * spec.s - 1), BigNum::power_of_two(64 * spec.s - 1));
+  });
+  value("even p", [](CrtSpec& spec) { spec.key.p = BigNum::add(spec.key.p, BigNum(1)); });
+  value("even q", [](CrtSpec& spec) { spec.key.q = BigNum::add(spec.key.q, BigNum(1)); });
+  value("even N", [](CrtSpec& spec) { spec.key.n = BigNum::add(spec.key.n, BigNum(1)); });
+  value("zero dp", [](CrtSpec& spec) { spec.key.dp = BigNum(0); });
+  value("zero dq", [](CrtSpec& spec) { spec.key.dq = BigNum(0); });
+  value("zero e", [](CrtSpec& spec) { spec.key.e = BigNum(0); });
+  value("e zero within E_BITS, bits above set", [](CrtSpec& spec) { spec.key.e = BigNum(0x20000); });
+  value("c = N", [](CrtSpec& spec) { spec.c = spec.key.n; });
+  value("c all ones", [&](CrtSpec& spec) { spec.c = all_ones(64 * s); });
+  value("even q before zero dq", [](CrtSpec& spec) {
+    spec.key.q = BigNum::add(spec.key.q, BigNum(1));
+    spec.key.dq = BigNum(0);
+  });
+  value("zero e before c = N", [](CrtSpec& spec) {
+    spec.key.e = BigNum(0);
+    spec.c = spec.key.n;
+  });
+  value("clean at the end", none_spec);
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// Key parts that do not belong together fail the verification in both
+// attempts: FAULT_VERIFY, RETRIED, no result, and a clean job afterwards.
+unsigned test_crt_verify(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned pb = unsigned(c.get("pbits", 256)), qb = unsigned(c.get("qbits", 256));
+  const CrtKey key = key_for(rng, pb, qb, KeyForm::STANDARD, false);
+  auto add = [&](const std::string& what, std::function<void(CrtSpec&)> change, int forced) {
+    CrtSpec spec = crt_spec(key, BigNum::random_below(key.n, rng), 4, FLAG_R2N | FLAG_R2P | FLAG_R2Q);
+    change(spec);
+    int id = bench.add_job(0, build_crt(bench, placer, spec), "crt verify: " + what);
+    Job& job = bench.jobs()[id];
+    job.forced_status = forced;
+    if (what != "clean") {
+      job.expected_flags = 1;  // RETRIED
+      for (int attempt = 0; attempt < 2; attempt++) bench.expect_fault(R_CNT_VERIFY);
+      bench.expect_fault(R_CNT_RETRY);
+    }
+  };
+  add("dp off by two", [](CrtSpec& spec) { spec.key.dp = BigNum::add(spec.key.dp, BigNum(2)); }, -1);
+  add("clean", [](CrtSpec&) {}, -1);
+  add("qinv off by one", [](CrtSpec& spec) { spec.key.qinv = BigNum::add(spec.key.qinv, BigNum(1)); }, -1);
+  // The model ignores R^2 values, so this expectation is set here: a wrong R^2
+  // mod p gives a wrong m_p for any c other than 0, and the check catches it.
+  add("R2 mod p off by one", [](CrtSpec& spec) { spec.wrong_r2p = true; }, ST_FAULT_VERIFY);
+  add("clean", [](CrtSpec&) {}, -1);
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// RSA-2048 and RSA-4096 CRT targets with e = 65537, w = 5 and the 100-cycle
+// memory, counted from the descriptor's AR to the completion's AW. Only the
+// figure with R^2 supplied is held to the target.
+unsigned test_crt_target(const Case& c) {
+  BenchOptions o = options(c);
+  o.bp = Backpressure();
+  Bench bench(o);
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned bits = unsigned(c.get("bits", 2048));
+  const uint64_t target = uint64_t(c.get("target", 100000));
+  const CrtKey key = key_for(rng, bits / 2, bits / 2, KeyForm::STANDARD, rng() % 2);
+  const BigNum base = BigNum::random_below(key.n, rng);
+  int supplied = bench.add_job(0, build_crt(bench, placer, crt_spec(key, base, 5, FLAG_R2N | FLAG_R2P | FLAG_R2Q)),
+                               "RSA-" + std::to_string(bits) + " CRT, R2 supplied");
+  int absent = bench.add_job(0, build_crt(bench, placer, crt_spec(key, base, 5, 0)),
+                             "RSA-" + std::to_string(bits) + " CRT, R2 absent");
+  bool ran = bench.run_jobs(allowance(bench));
+  for (int id : {supplied, absent}) {
+    const Job& job = bench.jobs()[id];
+    if (!job.completed) {
+      printf("    %s: no completion, target %llu not measured\n", job.label.c_str(), (unsigned long long)target);
+      continue;
+    }
+    const uint64_t span = job.cpl_aw_cycle - job.fetch_cycle;
+    const bool ok = job.record.status == ST_OK;
+    const bool met = ok && span <= target;
+    printf("    %s, e = 65537, w = 5: %llu cycles from descriptor fetch to completion write (CYCLES %u, %s), "
+           "target %llu: %s\n",
+           job.label.c_str(), (unsigned long long)span, job.record.cycles, status_name(job.record.status),
+           (unsigned long long)target, met ? "met" : id == supplied ? "MISSED" : "missed, an expected miss");
+    if (id == supplied && !met)
+      bench.fail(job.label + ": target of " + std::to_string(target) + " cycles missed");
+  }
+  return finish(bench, ran);
+}
+
+// MULTIEXP
+
+unsigned test_multiexp(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 4));
+  const std::vector<long> windows = c.list("w", {1, 2, 3, 4, 5});
+  const unsigned x_bits = unsigned(c.get("xbits", std::min(64 * s, 256u)));
+  const unsigned y_bits = unsigned(c.get("ybits", x_bits));
+  const long r2n = c.get("r2n", 2);
+  const bool fold = c.get("fold", 0);
+  unsigned index = 0;
+  for (long w : windows) {
+    for (int kind = 0; kind < 5; kind++) {
+      JobSpec spec;
+      spec.opcode = OP_MULTIEXP;
+      spec.s = s;
+      spec.window = unsigned(w);
+      spec.r2n = r2n == 2 ? index % 2 : r2n == 1;
+      spec.x_bits = x_bits;
+      spec.y_bits = y_bits;
+      if (fold) {
+        unsigned k = 64 * s - unsigned(rng() % 16);
+        spec.flags = FLAG_FOLD;
+        spec.n = fold_modulus(k, random_fold_c(rng, fold_c_bits(k)));
+      } else {
+        spec.n = random_modulus(s, rng, index % 2);
+      }
+      spec.a = BigNum::random_below(spec.n, rng);
+      spec.b = BigNum::random_below(spec.n, rng);
+      spec.x = BigNum::random_bits(x_bits, rng);
+      spec.y = BigNum::random_bits(y_bits, rng);
+      std::string name = "random";
+      switch (kind) {
+        case 1:
+          // only the top bit and bit 0 set, so nearly every window is zero
+          spec.x = BigNum::add(BigNum::power_of_two(x_bits - 1), BigNum(x_bits > 1 ? 1 : 0));
+          spec.y = BigNum::power_of_two(y_bits - 1);
+          name = "zero windows";
+          break;
+        case 2:
+          spec.x = BigNum(1);
+          spec.y = all_ones(y_bits);
+          spec.a = BigNum(0);
+          spec.b = BigNum::sub(spec.n, BigNum(1));
+          name = "X=1 padded, Y all ones, A=0, B=N-1";
+          break;
+        case 3:
+          spec.x = all_ones(x_bits);
+          spec.y = BigNum(1);
+          spec.y_bits = 1;
+          spec.a = BigNum::sub(spec.n, BigNum(1));
+          spec.b = BigNum(0);
+          name = "X all ones, Y=1 short, A=N-1, B=0";
+          break;
+        case 4:
+          spec.y_bits = 1 + unsigned(rng() % std::max(1u, y_bits / 3));
+          spec.y = BigNum::random_bits(spec.y_bits, rng);
+          name = "Y shorter than X";
+          break;
+      }
+      if (spec.x.is_zero()) spec.x = BigNum(1);
+      if (spec.y.is_zero()) spec.y = BigNum(1);
+      char label[160];
+      snprintf(label, sizeof label, "multiexp #%u s=%u w=%ld X_BITS=%u Y_BITS=%u %s%s", index, s, w, spec.x_bits,
+               spec.y_bits, name.c_str(), flag_text(spec.flags | (spec.r2n ? FLAG_R2N : 0)).c_str());
+      bench.add_job(0, build(bench, placer, spec), label);
+      index++;
+    }
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// FOLD
+
+// MODEXP, MULTIEXP and MODMUL with folding reduction for N = 2^k - c at each
+// listed k and w, with c = 1, c at its largest accepted value and random c.
+// With edges=1 each k also gets c one past the accepted range (FOLD_FORM).
+unsigned test_fold(const Case& c) {
+  Bench bench(options(c));
+  start(bench);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const std::vector<long> bit_lengths = c.list("k", {64});
+  const std::vector<long> windows = c.list("w", {1, 2, 3, 4, 5});
+  const std::string ops = c.text("ops", "modexp,multiexp,modmul");
+  const unsigned x_max = unsigned(c.get("xbits", 128));
+  const bool edges = c.get("edges", 0);
+  const long r2n = c.get("r2n", 0);
+  unsigned index = 0;
+  for (long k_value : bit_lengths) {
+    const unsigned k = unsigned(k_value), s = (k + 63) / 64, m = fold_c_bits(k);
+    for (long w : windows) {
+      for (const std::string op : {"modexp", "multiexp", "modmul"}) {
+        if (ops.find(op) == std::string::npos) continue;
+        JobSpec spec;
+        spec.opcode = op == "modexp" ? OP_MODEXP : op == "multiexp" ? OP_MULTIEXP : OP_MODMUL;
+        spec.flags = FLAG_FOLD;
+        spec.s = s;
+        spec.window = unsigned(w);
+        spec.r2n = r2n == 2 ? index % 2 : r2n == 1;
+        const unsigned c_kind = index % 3;
+        const uint64_t cc = c_kind == 0 ? 1 : c_kind == 1 ? (1ull << m) - 1 : random_fold_c(rng, m);
+        spec.n = fold_modulus(k, cc);
+        spec.x_bits = std::min(x_max, 64 * s);
+        spec.y_bits = 1 + unsigned(rng() % spec.x_bits);
+        spec.a = BigNum::random_below(spec.n, rng);
+        spec.b = BigNum::random_below(spec.n, rng);
+        spec.x = BigNum::random_bits(spec.x_bits, rng);
+        spec.y = BigNum::random_bits(spec.y_bits, rng);
+        std::string name = "random";
+        switch ((index / 3) % 4) {
+          case 1:
+            spec.x = BigNum::power_of_two(spec.x_bits - 1);
+            name = "zero windows";
+            break;
+          case 2:
+            spec.x = BigNum(1);
+            spec.y = all_ones(spec.y_bits);
+            spec.a = BigNum::sub(spec.n, BigNum(1));
+            name = "exp 1 padded, A=N-1";
+            break;
+          case 3:
+            spec.x = all_ones(spec.x_bits);
+            spec.y = BigNum(1);
+            spec.a = BigNum(0);
+            spec.b = BigNum::sub(spec.n, BigNum(1));
+            name = "all ones, A=0, B=N-1";
+            break;
+        }
+        if (spec.x.is_zero()) spec.x = BigNum(1);
+        if (spec.y.is_zero()) spec.y = BigNum(1);
+        char label[160];
+        snprintf(label, sizeof label, "fold %s #%u k=%u c=%llu w=%ld X_BITS=%u %s%s", op.c_str(), index, k,
+                 (unsigned long long)cc, w, spec.x_bits, name.c_str(), spec.r2n ? " r2n" : "");
+        bench.add_job(0, build(bench, placer, spec), label);
+        index++;
+      }
+    }
+    if (edges) {
+      // one past the accepted c: m + 1 bits, or 2^32 + 1 where c < 2^32 decides
+      struct Edge {
+        uint64_t c;
+        const char* name;
+      };
+      const Edge list[] = {{(1ull << m) - 1, "largest accepted c"},
+                           {(1ull << m) + 1, "c one bit too long"},
+                           {1ull << 32, "c = 2^32, so N even"},
+                           {(1ull << 32) + 1, "c = 2^32 + 1"},
+                           {(1ull << 32) - 1, "c = 2^32 - 1"}};
+      for (const Edge& edge : list) {
+        if (edge.c >= (1ull << (k - 1))) continue;  // N would lose its top bit
+        JobSpec spec;
+        spec.flags = FLAG_FOLD;
+        spec.s = s;
+        spec.window = 2;
+        spec.n = fold_modulus(k, edge.c);
+        spec.a = BigNum::random_below(spec.n, rng);
+        spec.x_bits = 24;
+        spec.x = BigNum(0xa5a5a5);
+        char label[160];
+        snprintf(label, sizeof label, "fold edge k=%u c=%llu (%s)", k, (unsigned long long)edge.c, edge.name);
+        bench.add_job(0, build(bench, placer, spec), label);
+      }
+    }
+  }
+  if (c.get("special", 0)) {
+    // N = 2^4096 - 17 and A = N - 5: the folded values reach 65 words
+    JobSpec spec;
+    spec.flags = FLAG_FOLD;
+    spec.s = 64;
+    spec.window = 2;
+    spec.n = fold_modulus(4096, 17);
+    spec.a = BigNum::sub(spec.n, BigNum(5));
+    spec.x_bits = 3;
+    spec.x = BigNum(4);
+    bench.add_job(0, build(bench, placer, spec), "fold N=2^4096-17 A=N-5 X=4 w=2");
+    spec.x_bits = 4096;
+    spec.x = all_ones(4096);
+    spec.window = 5;
+    if (c.get("special", 0) > 1) bench.add_job(0, build(bench, placer, spec), "fold N=2^4096-17 A=N-5 X all ones w=5");
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
+// SHARED ARRAY
+
+// A 4,096-bit MODEXP on ring 0 while 256-bit MODEXP jobs run on ring 1. The
+// small jobs' rows meet 65-word rows throughout, and every job must complete
+// OK with no watchdog expiry.
+unsigned test_share(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned big_s = unsigned(c.get("big", 64)), small_s = unsigned(c.get("small", 4));
+  const unsigned big_x = unsigned(c.get("bigx", 512)), small_x = unsigned(c.get("smallx", 256));
+  const long small_jobs = c.get("jobs", 8);
+  const long r2n = c.get("r2n", 1);
+  for (unsigned ring = 0; ring < 2; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.high = ring == 1 && c.get("high", 0);
+    bench.setup_ring(ring, setup);
+  }
+  JobSpec big = long_job(rng, big_s, big_x);
+  big.window = 5;
+  big.r2n = r2n;
+  int big_id = bench.add_job(0, build(bench, placer, big), "shared array: " + std::to_string(64 * big_s) + "-bit MODEXP");
+  for (long i = 0; i < small_jobs; i++) {
+    JobSpec small = long_job(rng, small_s, small_x);
+    small.window = 1 + unsigned(i % 5);
+    small.r2n = r2n == 2 ? i % 2 : r2n;
+    bench.add_job(1, build(bench, placer, small),
+                  "shared array: " + std::to_string(64 * small_s) + "-bit MODEXP #" + std::to_string(i));
+  }
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  bench.ticks(200);
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+
+  // the small jobs must have run beside the big one
+  const Job& large = bench.jobs()[big_id];
+  unsigned beside = 0;
+  for (const Job& job : bench.jobs()) {
+    if (job.ring == 1 && job.completed && job.fetch_cycle > large.fetch_cycle && job.cpl_aw_cycle < large.cpl_aw_cycle)
+      beside++;
+  }
+  printf("    %u of %ld small jobs ran entirely inside the big job's %llu cycles\n", beside, small_jobs,
+         (unsigned long long)(large.cpl_aw_cycle - large.fetch_cycle));
+  if (ran && beside == 0) bench.fail("no small job ran beside the big one, so the array was never shared");
+  return finish(bench, ran);
+}
+
+// Two FOLD jobs and an R^2-absent job submitted together on three rings
+unsigned test_fold_mix(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 8));
+  const unsigned x_bits = unsigned(c.get("xbits", 256));
+  const long rounds = c.get("jobs", 2);
+  for (unsigned ring = 0; ring < 3; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    bench.setup_ring(ring, setup);
+  }
+  std::vector<int> ids;
+  for (long round = 0; round < rounds; round++) {
+    for (unsigned ring = 0; ring < 2; ring++) {
+      JobSpec spec = long_job(rng, s, x_bits);
+      const unsigned k = 64 * s - unsigned(rng() % 8);
+      spec.flags = FLAG_FOLD;
+      spec.r2n = false;
+      spec.window = 3 + ring;
+      spec.n = fold_modulus(k, random_fold_c(rng, fold_c_bits(k)));
+      spec.a = BigNum::random_below(spec.n, rng);
+      if (ring == 1 && round % 2) {
+        spec.opcode = OP_MULTIEXP;
+        spec.b = BigNum::random_below(spec.n, rng);
+        spec.y_bits = x_bits;
+        spec.y = BigNum::random_bits(x_bits, rng);
+        if (spec.y.is_zero()) spec.y = BigNum(1);
+      }
+      ids.push_back(bench.add_job(ring, build(bench, placer, spec),
+                                  "fold mix ring " + std::to_string(ring) + " #" + std::to_string(round)));
+    }
+    JobSpec plain = long_job(rng, s, x_bits);
+    plain.r2n = false;
+    plain.window = 5;
+    ids.push_back(bench.add_job(2, build(bench, placer, plain), "fold mix ring 2 R2 absent #" + std::to_string(round)));
+  }
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  bench.ticks(200);
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+
+  // the first three jobs were in flight together
+  uint64_t latest_fetch = 0, earliest_end = ~0ull;
+  for (unsigned i = 0; i < 3 && i < ids.size(); i++) {
+    const Job& job = bench.jobs()[ids[i]];
+    latest_fetch = std::max(latest_fetch, job.fetch_cycle);
+    earliest_end = std::min<uint64_t>(earliest_end, job.completed ? job.cpl_aw_cycle : ~0ull);
+  }
+  if (ran && latest_fetch >= earliest_end) bench.fail("the first FOLD and R2-absent jobs were never in flight together");
+  return finish(bench, ran);
+}
+
 }  // namespace
 
 void register_top_tests() {
@@ -1364,4 +2080,12 @@ void register_top_tests() {
   test_registry()["cq_full"] = test_cq_full;
   test_registry()["reset"] = test_reset;
   test_registry()["watchdog"] = test_watchdog;
+  test_registry()["crt"] = test_crt;
+  test_registry()["crt_args"] = test_crt_args;
+  test_registry()["crt_verify"] = test_crt_verify;
+  test_registry()["crt_target"] = test_crt_target;
+  test_registry()["multiexp"] = test_multiexp;
+  test_registry()["fold"] = test_fold;
+  test_registry()["share"] = test_share;
+  test_registry()["fold_mix"] = test_fold_mix;
 }
