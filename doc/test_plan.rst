@@ -28,6 +28,21 @@ names, and a case line gives its test, seed and arguments.
    * - MODMUL
      - lengths 1 to 64 words, R² supplied and absent
      - ``modmul_*``
+   * - CRT
+     - 256 to 4,096 bits at every w, p below and above q, equal and very unequal halves, N_WORDS equal to P_WORDS + Q_WORDS and one less, every combination of R² supplied and absent for p, q and N, c = 0, 1 and N − 1, dp = dq = e = 1, dp and dq all ones, junk in the unused X_BITS and Y_BITS
+     - ``crt_*``
+   * - CRT checks
+     - each status of checks 1 to 7 that applies to CRT and their order, SLVERR and DECERR halfway through a key load
+     - ``crt_args*``
+   * - CRT verification
+     - dp, qinv and R² mod p that do not belong to the key give FAULT_VERIFY with RETRIED, two verification counts, one retry count and no result
+     - ``crt_verify``
+   * - MULTIEXP
+     - every w, zero windows, exponents 1 and all ones, X and Y of different lengths, bases 0 and N − 1, 1 to 64 words
+     - ``multiexp_*``
+   * - FOLD
+     - MODEXP, MULTIEXP and MODMUL at every w for N = 2^k − c with k = 64 s and k not a multiple of 64, c = 1, c at the largest accepted length and one bit past it, c = 2^32 − 1, 2^32 and 2^32 + 1, and N = 2^4096 − 17 with A = N − 5 and X = 4 at w = 2
+     - ``fold_*``
    * - Alignment
      - operands and results at every byte offset modulo 16
      - ``align_*``
@@ -38,8 +53,17 @@ names, and a case line gives its test, seed and arguments.
      - SLVERR and DECERR in the middle of a key load, on a descriptor read, on a completion write
      - ``bus_errors*``, ``cq_error``
    * - Timing equality
-     - equal sizes and w with exponents 1, all ones and random give equal CYCLES
+     - for every opcode and for FOLD, jobs of equal sizes, w and flags with exponents 1, all ones and random and with different bases give equal CYCLES (for CRT, dp = dq = e = 1, dp and dq all ones, e = 65537, e all ones and random e, c from 0 to N − 1; for FOLD, c and the bit length of N vary within one word count)
      - ``timing_*``
+   * - CRT targets
+     - RSA-2048 and RSA-4096 CRT with e = 65537, w = 5 and no backpressure, counted from the descriptor's AR to the completion's AW, with R² supplied (held to 100,000 and 700,000 cycles) and absent (printed beside it)
+     - ``crt_target_2048``, ``crt_target_4096``
+   * - Shared array
+     - a 4,096-bit MODEXP and a stream of 256-bit MODEXP jobs on two rings, with at least one small job inside the big one's span, all OK and no watchdog expiry
+     - ``share_*``
+   * - Mixed modes
+     - two FOLD jobs and an R²-absent MODEXP submitted together on three rings, in flight together, all OK
+     - ``fold_mix*``
    * - Rings
      - several rings at once, priority classes, full completion ring, abort and ring reset at random points
      - ``rings_*``, ``priority``, ``cq_full``, ``abort*``, ``ring_reset``
@@ -56,6 +80,22 @@ names, and a case line gives its test, seed and arguments.
 Every memory write must be a result that matches the model at its descriptor's
 result address, or a completion record in its slot. Anything else fails the
 test.
+
+The model computes every result with its own big-number code and compares it
+with OpenSSL before the job is run. CRT results are compared with
+``RSA_private_decrypt`` without padding on the same key, and the model's Garner
+step with c^d mod N from OpenSSL's inverse of e. CRT primes are searched upward
+from candidates drawn from the case's named seed with ``BN_check_prime``, so no
+key material is stored. ``make test-top-model`` runs the model's own cases
+without the design.
+
+The model ignores the values of supplied R², so the ``crt_verify`` case that
+supplies a wrong R² mod p sets its FAULT_VERIFY expectation in the test.
+
+A case named in ``dv/tests/known_failures.list`` under the suite ``top`` is
+reported as KNOWN when it fails. It neither stops a run with
+``--stop-on-failure`` nor fails ``make test-top``, and the summary says when it
+starts to pass.
 
 The array's own range check is live in every top-level test, so a Montgomery
 result at or above 2N ends its job with FAULT_RANGE and fails the test. The array
@@ -86,14 +126,10 @@ by force and release from a bound module, which is not written yet.
 * A row whose valid bit is cleared in a processing element or the wrap FIFO
   leaves the job retried or completed with FAULT_WATCHDOG after the slot is
   flushed, while other rings run.
-* FOLD MODEXP with N = 2^4096 − 17 and A = N − 5 completes OK (plain products of
-  2L words).
 * Three high-class rings full of RSA-2048 CRT jobs and one low-class ring all
   complete, with no watchdog expiry.
 * After a block reset in the middle of a CRT job, the store of every context
   reads zero before the first descriptor fetch.
-* A 4,096-bit and a 256-bit job share the array and both complete OK.
-* Two FOLD jobs and an R²-absent job on three rings all complete OK.
 * Each detection at each phase, one flip tripping two checks (completes OK with
   RETRIED), a persistent fault (completes with the error and a scrubbed
   context), and a double-bit error in one context while three others run.

@@ -1595,7 +1595,8 @@ unsigned test_crt_args(const Case& c) {
   std::mt19937_64& rng = bench.rng();
   const unsigned pb = unsigned(c.get("pbits", 128)), qb = unsigned(c.get("qbits", 192));
   const CrtKey key = key_for(rng, pb, qb, KeyForm::STANDARD, false);
-  const unsigned pw = (pb + 63) / 64, qw = (qb + 63) / 64, s = (key.n.bit_length() + 63) / 64;
+  const unsigned pw = (key.p.bit_length() + 63) / 64, qw = (key.q.bit_length() + 63) / 64;
+  const unsigned s = (key.n.bit_length() + 63) / 64;
 
   typedef std::function<void(CrtSpec&)> SpecChange;
   typedef std::function<void(Descriptor&)> DescChange;
