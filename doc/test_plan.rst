@@ -71,7 +71,7 @@ names, and a case line gives its test, seed and arguments.
      - block reset in mid-traffic with the memory reset too, an access in the first cycle after reset, outputs low from the first reset cycle
      - ``reset_*``, ``registers``
    * - Random traffic
-     - random job mixes with backpressure on every channel
+     - random job mixes with backpressure on every channel, MODEXP and MODMUL (``random_*``) and every opcode with FOLD now and then, 2,000 jobs in the regression (``random_all_*``)
      - ``random_*``
    * - Utilization
      - array busy count against the testbench's own count with four rings of 2,048-bit jobs

@@ -2060,6 +2060,93 @@ unsigned test_fold_mix(const Case& c) {
   return finish(bench, ran);
 }
 
+// RANDOM MIX OF EVERY JOB TYPE
+
+// One random job of any opcode, with FOLD now and then. CRT halves are drawn
+// so that N stays within smin to smax words.
+Descriptor random_any(Bench& bench, Placer& placer, unsigned s_min, unsigned s_max, unsigned x_max,
+                      std::string* label) {
+  std::mt19937_64& rng = bench.rng();
+  const unsigned kind = unsigned(rng() % 8);
+  char text[160];
+  if (kind < 2 && s_max >= 2) {
+    const unsigned s = std::max(2u, s_min + unsigned(rng() % (s_max - s_min + 1)));
+    const unsigned pw = std::max(1u, std::min(32u, 1 + unsigned(rng() % (s - 1))));
+    const unsigned qw = std::min(32u, std::max(1u, s - pw));
+    const unsigned p_bits = 64 * pw - unsigned(rng() % 3 == 0 ? rng() % 40 : 0);
+    const unsigned q_bits = 64 * qw - unsigned(rng() % 3 == 0 ? rng() % 40 : 0);
+    const unsigned form = unsigned(rng() % 6);
+    CrtKey key = key_for(rng, std::max(p_bits, 8u), std::max(q_bits, 8u),
+                         form == 0 ? KeyForm::ONE : form == 1 && pw == qw ? KeyForm::ONES : KeyForm::STANDARD, rng() % 2,
+                         form == 2 ? BigNum(3) : BigNum(65537));
+    const unsigned base_kind = unsigned(rng() % 6);
+    BigNum base = base_kind == 0   ? BigNum(0)
+                  : base_kind == 1 ? BigNum(1)
+                  : base_kind == 2 ? BigNum::sub(key.n, BigNum(1))
+                                   : BigNum::random_below(key.n, rng);
+    CrtSpec spec = crt_spec(key, base, 1 + unsigned(rng() % 5), r2_flags(unsigned(rng())));
+    spec.junk_sizes = rng() % 2;
+    snprintf(text, sizeof text, "crt p=%u q=%u w=%u%s", key.p.bit_length(), key.q.bit_length(), spec.window,
+             flag_text(spec.flags).c_str());
+    *label = text;
+    return build_crt(bench, placer, spec);
+  }
+  JobSpec spec = random_spec(rng, s_min, s_max, x_max);
+  if (kind < 5) {
+    spec.opcode = OP_MULTIEXP;
+    spec.y_bits = 1 + unsigned(rng() % std::min(64 * spec.s, x_max));
+    switch (rng() % 4) {
+      case 0: spec.y = BigNum(1); break;
+      case 1: spec.y = all_ones(spec.y_bits); break;
+      default: spec.y = BigNum::random_bits(spec.y_bits, rng);
+    }
+    if (spec.y.is_zero()) spec.y = BigNum(1);
+  }
+  if (rng() % 3 == 0) {
+    const unsigned k = std::max(8u, 64 * spec.s - unsigned(rng() % 64));
+    spec.flags = FLAG_FOLD;
+    spec.n = fold_modulus(k, rng() % 4 == 0 ? 1 : random_fold_c(rng, fold_c_bits(k)));
+    spec.a = rng() % 6 == 0 ? BigNum::sub(spec.n, BigNum(1)) : BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+  }
+  const char* names[] = {"", "modexp", "crt", "multiexp", "modmul"};
+  snprintf(text, sizeof text, "%s s=%u w=%u xbits=%u%s", names[spec.opcode], spec.s, spec.window, spec.x_bits,
+           flag_text(spec.flags | (spec.r2n ? FLAG_R2N : 0)).c_str());
+  *label = text;
+  return build(bench, placer, spec);
+}
+
+// Random jobs of every opcode over several rings, with backpressure
+unsigned test_random_all(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned rings = unsigned(c.get("rings", 4));
+  const long count = c.get("jobs", 20);
+  const unsigned s_min = unsigned(c.get("smin", 1)), s_max = unsigned(c.get("smax", 8));
+  const unsigned x_max = unsigned(c.get("xmax", 256));
+  for (unsigned ring = 0; ring < rings; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.sq_log2 = 1 + unsigned(rng() % 4);
+    setup.cq_log2 = 1 + unsigned(rng() % 4);
+    setup.high = rng() % 2;
+    setup.irq_enable = rng() % 2;
+    bench.setup_ring(ring, setup);
+  }
+  bench.enable(true);
+  for (long i = 0; i < count; i++) {
+    std::string what;
+    Descriptor d = random_any(bench, placer, s_min, s_max, x_max, &what);
+    unsigned ring = unsigned(rng() % rings);
+    bench.add_job(ring, d, "random #" + std::to_string(i) + " ring " + std::to_string(ring) + " " + what);
+  }
+  bool ran = bench.run_jobs(allowance(bench));
+  return finish(bench, ran);
+}
+
 }  // namespace
 
 void register_top_tests() {
@@ -2089,4 +2176,5 @@ void register_top_tests() {
   test_registry()["fold"] = test_fold;
   test_registry()["share"] = test_share;
   test_registry()["fold_mix"] = test_fold_mix;
+  test_registry()["random_all"] = test_random_all;
 }
