@@ -61,6 +61,9 @@ names, and a case line gives its test, seed and arguments.
    * - Shared array
      - a 4,096-bit MODEXP and a stream of 256-bit MODEXP jobs on two rings, with at least one small job inside the big one's span, all OK and no watchdog expiry
      - ``share_*``
+   * - Four rings of CRT jobs
+     - three high-class rings and one low-class ring of RSA CRT jobs, all OK, the low-class ring done before the high-class rings drain, and the array's busy share printed
+     - ``crt_rings_*``
    * - Mixed modes
      - two FOLD jobs and an R²-absent MODEXP submitted together on three rings, in flight together, all OK
      - ``fold_mix*``
@@ -126,8 +129,6 @@ by force and release from a bound module, which is not written yet.
 * A row whose valid bit is cleared in a processing element or the wrap FIFO
   leaves the job retried or completed with FAULT_WATCHDOG after the slot is
   flushed, while other rings run.
-* Three high-class rings full of RSA-2048 CRT jobs and one low-class ring all
-  complete, with no watchdog expiry.
 * After a block reset in the middle of a CRT job, the store of every context
   reads zero before the first descriptor fetch.
 * Each detection at each phase, one flip tripping two checks (completes OK with

@@ -2147,6 +2147,66 @@ unsigned test_random_all(const Case& c) {
   return finish(bench, ran);
 }
 
+// FOUR RINGS OF CRT JOBS
+
+// Three high-class rings and one low-class ring full of RSA CRT jobs. Every job
+// must complete OK, the low-class ring's jobs must finish while the high-class
+// rings still have work, and the array's busy share is printed.
+unsigned test_crt_rings(const Case& c) {
+  BenchOptions o = options(c);
+  if (!c.args.count("bp")) o.bp = Backpressure();
+  Bench bench(o);
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned bits = unsigned(c.get("bits", 1024));
+  const long per_ring = c.get("jobs", 2);
+  const unsigned high_rings = unsigned(c.get("high", 3));
+  const unsigned num_pe = unsigned(c.get("num_pe", 8));
+  for (unsigned ring = 0; ring < 4; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.high = ring < high_rings;
+    bench.setup_ring(ring, setup);
+  }
+  for (long i = 0; i < per_ring; i++) {
+    for (unsigned ring = 0; ring < 4; ring++) {
+      CrtKey key = key_for(rng, bits / 2, bits / 2, KeyForm::STANDARD, rng() % 2);
+      CrtSpec spec = crt_spec(key, BigNum::random_below(key.n, rng), 5, FLAG_R2N | FLAG_R2P | FLAG_R2Q);
+      bench.add_job(ring, build_crt(bench, placer, spec),
+                    "ring " + std::to_string(ring) + (ring < high_rings ? " high" : " low") + " RSA-" +
+                        std::to_string(bits) + " #" + std::to_string(i));
+    }
+  }
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  bench.ticks(200);
+  uint32_t busy_start = bench.reg_read(R_BUSY_LO);
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+  uint32_t busy_end = bench.reg_read(R_BUSY_LO);
+
+  uint64_t first = ~0ull, last = 0, low_done = 0, high_done = 0;
+  for (const Job& job : bench.jobs()) {
+    if (!job.completed) continue;
+    first = std::min(first, job.fetch_cycle);
+    last = std::max(last, job.cpl_aw_cycle);
+    uint64_t& end = job.ring < high_rings ? high_done : low_done;
+    end = std::max(end, job.cpl_aw_cycle);
+  }
+  if (ran && last > first) {
+    double share = double(uint32_t(busy_end - busy_start)) / double(num_pe) / double(last - first);
+    printf("    array busy %.1f%% of %llu cycles (%ld RSA-%u CRT jobs, w = 5, R2 supplied, on 4 rings)\n", 100.0 * share,
+           (unsigned long long)(last - first), 4 * per_ring, bits);
+    if (share > 1.0) bench.fail("busy count above the processing-element cycles");
+    if (high_rings > 0 && high_rings < 4 && low_done > high_done)
+      bench.fail("the low-class ring finished at cycle " + std::to_string(low_done) +
+                 ", after every high-class job had ended at " + std::to_string(high_done));
+  }
+  return finish(bench, ran);
+}
+
 }  // namespace
 
 void register_top_tests() {
@@ -2177,4 +2237,5 @@ void register_top_tests() {
   test_registry()["share"] = test_share;
   test_registry()["fold_mix"] = test_fold_mix;
   test_registry()["random_all"] = test_random_all;
+  test_registry()["crt_rings"] = test_crt_rings;
 }
