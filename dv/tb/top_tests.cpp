@@ -2170,8 +2170,11 @@ unsigned test_crt_rings(const Case& c) {
     setup.high = ring < high_rings;
     bench.setup_ring(ring, setup);
   }
-  for (long i = 0; i < per_ring; i++) {
+  // the high-class rings get two jobs more, so they stay full while the low ring runs
+  const long high_extra = high_rings > 0 && high_rings < 4 ? 2 : 0;
+  for (long i = 0; i < per_ring + high_extra; i++) {
     for (unsigned ring = 0; ring < 4; ring++) {
+      if (ring >= high_rings && i >= per_ring) continue;
       CrtKey key = key_for(rng, bits / 2, bits / 2, KeyForm::STANDARD, rng() % 2);
       CrtSpec spec = crt_spec(key, BigNum::random_below(key.n, rng), 5, FLAG_R2N | FLAG_R2P | FLAG_R2Q);
       bench.add_job(ring, build_crt(bench, placer, spec),
@@ -2197,8 +2200,8 @@ unsigned test_crt_rings(const Case& c) {
   }
   if (ran && last > first) {
     double share = double(uint32_t(busy_end - busy_start)) / double(num_pe) / double(last - first);
-    printf("    array busy %.1f%% of %llu cycles (%ld RSA-%u CRT jobs, w = 5, R2 supplied, on 4 rings)\n", 100.0 * share,
-           (unsigned long long)(last - first), 4 * per_ring, bits);
+    printf("    array busy %.1f%% of %llu cycles (%zu RSA-%u CRT jobs, w = 5, R2 supplied, on 4 rings)\n", 100.0 * share,
+           (unsigned long long)(last - first), bench.jobs().size(), bits);
     if (share > 1.0) bench.fail("busy count above the processing-element cycles");
     if (high_rings > 0 && high_rings < 4 && low_done > high_done)
       bench.fail("the low-class ring finished at cycle " + std::to_string(low_done) +
