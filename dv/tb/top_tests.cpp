@@ -242,7 +242,7 @@ uint64_t job_allowance(const Descriptor& d) {
       const uint64_t pw = std::min(std::max(d.p_words(), 1u), 32u), qw = std::min(std::max(d.q_words(), 1u), 32u);
       for (uint64_t half : {pw, qw}) {
         const uint64_t half_products = 32 + (64 * half + w - 1) / w * (w + 1) + 4 * (length / (half + 1) + 3) + 32;
-        cycles += array_cycles(half_products, half + 1);
+        cycles += array_cycles(half_products, half + 1) / 2;
       }
       const uint64_t e_bits = std::min(std::max(d.e_bits(), 1u), 4096u);
       products = 8 + (e_bits + 1) / 2 * 3 + 24;
