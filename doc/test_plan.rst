@@ -62,7 +62,7 @@ names, and a case line gives its test, seed and arguments.
      - a 4,096-bit MODEXP and a stream of 256-bit MODEXP jobs on two rings, with at least one small job inside the big one's span, all OK and no watchdog expiry
      - ``share_*``
    * - Four rings of CRT jobs
-     - three high-class rings and one low-class ring of RSA CRT jobs, all OK, the low-class ring done before the high-class rings drain, and the array's busy share printed
+     - three high-class rings and one low-class ring of RSA CRT jobs, all OK, with the low-class ring done before the high-class rings drain, and four full rings of RSA-2048 CRT jobs with the array busy at least 85% of the cycles from the first descriptor read to the last completion
      - ``crt_rings_*``
    * - Mixed modes
      - two FOLD jobs and an R²-absent MODEXP submitted together on three rings, in flight together, all OK

@@ -2203,6 +2203,9 @@ unsigned test_crt_rings(const Case& c) {
     printf("    array busy %.1f%% of %llu cycles (%zu RSA-%u CRT jobs, w = 5, R2 supplied, on 4 rings)\n", 100.0 * share,
            (unsigned long long)(last - first), bench.jobs().size(), bits);
     if (share > 1.0) bench.fail("busy count above the processing-element cycles");
+    const long target = c.get("target", 0);  // percent, 0 prints only
+    if (target && share * 100.0 < double(target))
+      bench.fail("array busy below the " + std::to_string(target) + "% target");
     if (high_rings > 0 && high_rings < 4 && low_done > high_done)
       bench.fail("the low-class ring finished at cycle " + std::to_string(low_done) +
                  ", after every high-class job had ended at " + std::to_string(high_done));
