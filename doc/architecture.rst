@@ -427,6 +427,9 @@ Fault manager
    * - ``seq_drained[c]``
      - sequencer
      - Nothing of the context outstanding in the DMA, ALU or array
+   * - ``fm_retry[c]``
+     - fault manager
+     - Restart the job after a first failed attempt (instead of ``fm_end``)
    * - ``fm_end[c]``, ``fm_end_status``
      - fault manager
      - End the job with this status (8 bits per context)
@@ -443,8 +446,14 @@ Fault manager
 On a detection, abort or ring reset the fault manager raises ``fm_stop``. The
 sequencer issues nothing more for that context, flushes its slot, and raises
 ``seq_drained`` once its ALU operation has answered, its slot is free and
-``ctx_busy`` is low. The fault manager then either restarts the job (retry) or
-pulses ``fm_end`` with the status, and the sequencer returns ``done``.
+``ctx_busy`` is low. After a fault detection in the job's first attempt the
+fault manager then pulses ``fm_retry``. The sequencer restarts the job with a
+new ``wd_start``, from the operands already in the store if the load had
+finished and with a new load otherwise, and marks its ``done`` as retried. In
+every other case (a detection in the second attempt, an abort or a ring reset)
+the fault manager pulses ``fm_end`` with the status, and the sequencer returns
+``done``. No program writes over a region that it loaded, so a restart finds
+its operands intact.
 Detections after ``st_released`` are not acted on. ``ded_ctx`` counts as a
 detection only for a context in a job.
 

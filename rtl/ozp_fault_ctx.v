@@ -29,6 +29,7 @@ module ozp_fault_ctx (
     input  wire        rel_req,
     output wire        rel_grant,
     output wire        stop,
+    output wire        retry,
     output wire        end_job,
     output wire [ 7:0] end_status,
     // counted detections
@@ -36,6 +37,7 @@ module ozp_fault_ctx (
     output wire        ev_range,
     output wire        ev_verify,
     output wire        ev_wdog,
+    output wire        ev_retry,
     output wire        ev_fault
 );
 
@@ -47,13 +49,13 @@ module ozp_fault_ctx (
   localparam [POOL_W-1:0] POOL_BUSY = 2'd3;
 
   // JOB STATES
-  // A retry will leave JOB_STOP for a restart state, not JOB_END, on a first failed attempt.
   localparam JOB_W = 3;
   localparam [JOB_W-1:0] JOB_IDLE = 3'd0;  // no job started
   localparam [JOB_W-1:0] JOB_RUN = 3'd1;  // detections acted on
   localparam [JOB_W-1:0] JOB_STOP = 3'd2;  // waiting for the drain
   localparam [JOB_W-1:0] JOB_OUT = 3'd3;  // result released
   localparam [JOB_W-1:0] JOB_END = 3'd4;  // ended, waiting for release
+  localparam [JOB_W-1:0] JOB_RETRY = 3'd5;  // restarted, waiting for wd_start
 
   reg  [POOL_W-1:0] pool_reg;
   reg  [POOL_W-1:0] pool_next;
@@ -67,10 +69,12 @@ module ozp_fault_ctx (
   reg               granted_reg;
   reg               grant_reg;
   reg               end_reg;
+  reg               retry_reg;
+  reg               second_reg;  // second attempt of the job
   reg  [      31:0] count_reg;
   reg  [      31:0] bound_reg;
   reg               expired_reg;
-  reg  [       4:0] ev_reg;
+  reg  [       5:0] ev_reg;
 
   wire              running;
   wire              listening;
@@ -78,6 +82,8 @@ module ozp_fault_ctx (
   wire              fault_hit;
   wire              any_hit;
   wire              drain_ok;
+  wire              fault_status;
+  wire              restart;
   wire [      32:0] bound_sum;
 
   // POOL
@@ -101,26 +107,34 @@ module ozp_fault_ctx (
     end
   end
 
-  assign clean     = (pool_reg == POOL_CLEAN);
+  assign clean = (pool_reg == POOL_CLEAN);
   assign scrub_req = scrub_req_reg;
 
   // DETECTIONS
   // A detection in the cycle of st_released is dropped, because the DMA has
   // already sampled ctx_drop low for that AW.
-  assign running   = (job_reg == JOB_RUN) && !st_released;
+  assign running = (job_reg == JOB_RUN) && !st_released;
   assign listening = running || (job_reg == JOB_STOP);
   assign abort_hit = abort_job || abort_pending_reg;
   assign fault_hit = det_ecc || det_range || det_residue || det_verify || expired_reg;
-  assign any_hit   = abort_hit || fault_hit;
-  assign drain_ok  = stop_seen_reg && seq_drained && !dma_busy;
+  assign any_hit = abort_hit || fault_hit;
+  assign drain_ok = stop_seen_reg && seq_drained && !dma_busy;
+
+  // A fault in the first attempt restarts the job. An abort ends it at once.
+  assign fault_status = (status_reg >= `OZP_ST_FAULT_RESIDUE) &&
+      (status_reg <= `OZP_ST_FAULT_WATCHDOG);
+  assign restart = drain_ok && fault_status && !second_reg && !abort_hit;
 
   // JOB
   always @(*) begin
     job_next    = job_reg;
     status_next = status_reg;
     case (job_reg)
-      JOB_IDLE: begin
-        if (wd_start) begin
+      JOB_IDLE, JOB_RETRY: begin
+        if ((job_reg == JOB_RETRY) && abort_hit) begin
+          job_next    = JOB_STOP;
+          status_next = `OZP_ST_ABORTED;
+        end else if (wd_start) begin
           job_next    = JOB_RUN;
           status_next = `OZP_ST_OK;
         end
@@ -141,7 +155,8 @@ module ozp_fault_ctx (
       JOB_STOP: begin
         // An abort during the drain wins over the fault, so the job is not restarted.
         if (abort_hit) status_next = `OZP_ST_ABORTED;
-        if (drain_ok) job_next = JOB_END;
+        if (restart) job_next = JOB_RETRY;
+        else if (drain_ok) job_next = JOB_END;
       end
       default: ;
     endcase
@@ -155,11 +170,20 @@ module ozp_fault_ctx (
       stop_seen_reg     <= 1'b0;
       abort_pending_reg <= 1'b0;
       end_reg           <= 1'b0;
+      retry_reg         <= 1'b0;
+      second_reg        <= 1'b0;
     end else begin
       job_reg       <= job_next;
       status_reg    <= status_next;
       stop_seen_reg <= (job_reg == JOB_STOP) && (job_next == JOB_STOP);
-      end_reg       <= (job_reg == JOB_STOP) && drain_ok && !release_ctx;
+      end_reg       <= (job_reg == JOB_STOP) && drain_ok && !restart && !release_ctx;
+      retry_reg     <= (job_reg == JOB_STOP) && restart && !release_ctx;
+
+      if (release_ctx || (job_reg == JOB_IDLE)) begin
+        second_reg <= 1'b0;
+      end else if ((job_reg == JOB_STOP) && restart) begin
+        second_reg <= 1'b1;
+      end
 
       // An abort before the sequencer has started the job is held until wd_start.
       if (release_ctx || (job_reg != JOB_IDLE)) begin
@@ -171,6 +195,7 @@ module ozp_fault_ctx (
   end
 
   assign stop       = (job_reg == JOB_STOP);
+  assign retry      = retry_reg;
   assign end_job    = end_reg;
   assign end_status = status_reg;
 
@@ -181,7 +206,7 @@ module ozp_fault_ctx (
       granted_reg <= 1'b0;
     end else begin
       grant_reg <= running && !any_hit && rel_req && !granted_reg;
-      if (job_reg == JOB_IDLE) begin
+      if ((job_reg == JOB_IDLE) || (job_reg == JOB_RETRY)) begin
         granted_reg <= 1'b0;
       end else if (running && !any_hit && rel_req) begin
         granted_reg <= 1'b1;
@@ -200,7 +225,7 @@ module ozp_fault_ctx (
       bound_reg   <= 32'd0;
       expired_reg <= 1'b0;
     end else begin
-      if (wd_start && (job_reg == JOB_IDLE)) begin
+      if (wd_start && ((job_reg == JOB_IDLE) || (job_reg == JOB_RETRY))) begin
         count_reg <= 32'd0;
         bound_reg <= wd_bound;
       end else begin
@@ -218,13 +243,14 @@ module ozp_fault_ctx (
   // EVENTS
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_reg <= 5'd0;
+      ev_reg <= 6'd0;
     end else begin
       ev_reg[0] <= listening && det_residue;
       ev_reg[1] <= listening && det_range;
       ev_reg[2] <= listening && det_verify;
       ev_reg[3] <= running && expired_reg;
       ev_reg[4] <= running && fault_hit && !abort_hit;
+      ev_reg[5] <= retry_reg;
     end
   end
 
@@ -233,5 +259,6 @@ module ozp_fault_ctx (
   assign ev_verify  = ev_reg[2];
   assign ev_wdog    = ev_reg[3];
   assign ev_fault   = ev_reg[4];
+  assign ev_retry   = ev_reg[5];
 
 endmodule

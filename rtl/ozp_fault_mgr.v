@@ -35,17 +35,18 @@ module ozp_fault_mgr (
     output wire [            `OZP_NUM_CTX-1:0] fm_stop,
     output wire [            `OZP_NUM_CTX-1:0] ctx_drop,
     input  wire [            `OZP_NUM_CTX-1:0] seq_drained,
+    output wire [            `OZP_NUM_CTX-1:0] fm_retry,
     output wire [            `OZP_NUM_CTX-1:0] fm_end,
     output wire [          8*`OZP_NUM_CTX-1:0] fm_end_status,
     input  wire [            `OZP_NUM_CTX-1:0] rel_req,
     output wire [            `OZP_NUM_CTX-1:0] rel_grant,
     // counter events
-    output wire                                ev_ecc_unc,
-    output wire                                ev_residue,
-    output wire                                ev_range,
-    output wire                                ev_verify,
-    output wire                                ev_wdog,
-    output wire                                ev_retry,
+    output wire [                         2:0] ev_ecc_unc,
+    output wire [                         2:0] ev_residue,
+    output wire [                         2:0] ev_range,
+    output wire [                         2:0] ev_verify,
+    output wire [                         2:0] ev_wdog,
+    output wire [                         2:0] ev_retry,
     output wire                                ev_fault
 );
 
@@ -57,12 +58,13 @@ module ozp_fault_mgr (
   reg     [NC-1:0] det_residue;
   reg     [NC-1:0] scrubbed_reg;  // scrubbed once since reset
   reg              init_done_reg;
-  reg              ev_ecc_unc_reg;
+  reg     [   2:0] ev_ecc_unc_reg;
   wire    [NC-1:0] ctx_ev_residue;
   wire    [NC-1:0] ctx_ev_range;
   wire    [NC-1:0] ctx_ev_verify;
   wire    [NC-1:0] ctx_ev_wdog;
   wire    [NC-1:0] ctx_ev_fault;
+  wire    [NC-1:0] ctx_ev_retry;
   integer          s;
   integer          c;
 
@@ -113,12 +115,14 @@ module ozp_fault_mgr (
           .rel_req    (rel_req[g]),
           .rel_grant  (rel_grant[g]),
           .stop       (fm_stop[g]),
+          .retry      (fm_retry[g]),
           .end_job    (fm_end[g]),
           .end_status (fm_end_status[8*g+:8]),
           .ev_residue (ctx_ev_residue[g]),
           .ev_range   (ctx_ev_range[g]),
           .ev_verify  (ctx_ev_verify[g]),
           .ev_wdog    (ctx_ev_wdog[g]),
+          .ev_retry   (ctx_ev_retry[g]),
           .ev_fault   (ctx_ev_fault[g])
       );
     end
@@ -140,24 +144,28 @@ module ozp_fault_mgr (
   assign init_done = init_done_reg;
 
   // EVENTS
-  // Two contexts can fail in one cycle. Each event is one counter increment,
-  // so that rare case is counted once.
+  // Several contexts can fail in one cycle, so each event is a count.
+  function [2:0] count4;
+    input [NC-1:0] bits;
+    begin
+      count4 = {2'd0, bits[0]} + {2'd0, bits[1]} + {2'd0, bits[2]} + {2'd0, bits[3]};
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_ecc_unc_reg <= 1'b0;
+      ev_ecc_unc_reg <= 3'd0;
     end else begin
-      ev_ecc_unc_reg <= |ded_ctx;
+      ev_ecc_unc_reg <= count4(ded_ctx);
     end
   end
 
   assign ev_ecc_unc = ev_ecc_unc_reg;
-  assign ev_residue = |ctx_ev_residue;
-  assign ev_range   = |ctx_ev_range;
-  assign ev_verify  = |ctx_ev_verify;
-  assign ev_wdog    = |ctx_ev_wdog;
+  assign ev_residue = count4(ctx_ev_residue);
+  assign ev_range   = count4(ctx_ev_range);
+  assign ev_verify  = count4(ctx_ev_verify);
+  assign ev_wdog    = count4(ctx_ev_wdog);
+  assign ev_retry   = count4(ctx_ev_retry);
   assign ev_fault   = |ctx_ev_fault;
-
-  // No retry yet, so no job is counted as retried.
-  assign ev_retry   = 1'b0;
 
 endmodule

@@ -103,12 +103,12 @@ module ozp_pka #(
 
   // EVENTS AND COUNTERS
   wire [               2:0] ev_ecc_cor;
-  wire                      ev_ecc_unc;
-  wire                      ev_residue;
-  wire                      ev_range;
-  wire                      ev_verify;
-  wire                      ev_wdog;
-  wire                      ev_retry;
+  wire [               2:0] ev_ecc_unc;
+  wire [               2:0] ev_residue;
+  wire [               2:0] ev_range;
+  wire [               2:0] ev_verify;
+  wire [               2:0] ev_wdog;
+  wire [               2:0] ev_retry;
   wire                      ev_fault;
   wire [              63:0] busy_count;
   wire                      init_done;
@@ -211,6 +211,7 @@ module ozp_pka #(
   wire [            NC-1:0] fm_stop;
   wire [            NC-1:0] seq_drained;
   wire [            NC-1:0] fm_end;
+  wire [            NC-1:0] fm_retry;
   wire [          NC*8-1:0] fm_end_status;
   wire [            NC-1:0] rel_req;
   wire [            NC-1:0] rel_grant;
@@ -561,7 +562,7 @@ module ozp_pka #(
       .fm_stop       (fm_stop),
       .seq_drained   (seq_drained),
       .fm_end        (fm_end),
-      .fm_retry      ({`OZP_NUM_CTX{1'b0}}),
+      .fm_retry      (fm_retry),
       .fm_end_status (fm_end_status),
       .rel_req       (rel_req),
       .rel_grant     (rel_grant),
@@ -607,6 +608,7 @@ module ozp_pka #(
       .fm_stop       (fm_stop),
       .ctx_drop      (ctx_drop),
       .seq_drained   (seq_drained),
+      .fm_retry      (fm_retry),
       .fm_end        (fm_end),
       .fm_end_status (fm_end_status),
       .rel_req       (rel_req),

@@ -57,12 +57,12 @@ module ozp_regs #(
     input wire [`OZP_NUM_RING-1:0] ev_err,
     input wire                     ev_fault,
     input wire [              2:0] ev_ecc_cor,
-    input wire                     ev_ecc_unc,
-    input wire                     ev_residue,
-    input wire                     ev_range,
-    input wire                     ev_verify,
-    input wire                     ev_wdog,
-    input wire                     ev_retry,
+    input wire [              2:0] ev_ecc_unc,
+    input wire [              2:0] ev_residue,
+    input wire [              2:0] ev_range,
+    input wire [              2:0] ev_verify,
+    input wire [              2:0] ev_wdog,
+    input wire [              2:0] ev_retry,
     input wire [             63:0] busy_count,
     input wire                     sts_idle,
     input wire                     sts_init_done,
@@ -306,12 +306,12 @@ module ozp_regs #(
     end else begin
       cycle_reg       <= cycle_reg + 64'd1;
       cnt_ecc_cor_reg <= sat_add(cnt_ecc_cor_reg, ev_ecc_cor);
-      cnt_ecc_unc_reg <= sat_add(cnt_ecc_unc_reg, {2'd0, ev_ecc_unc});
-      cnt_residue_reg <= sat_add(cnt_residue_reg, {2'd0, ev_residue});
-      cnt_range_reg   <= sat_add(cnt_range_reg, {2'd0, ev_range});
-      cnt_verify_reg  <= sat_add(cnt_verify_reg, {2'd0, ev_verify});
-      cnt_wdog_reg    <= sat_add(cnt_wdog_reg, {2'd0, ev_wdog});
-      cnt_retry_reg   <= sat_add(cnt_retry_reg, {2'd0, ev_retry});
+      cnt_ecc_unc_reg <= sat_add(cnt_ecc_unc_reg, ev_ecc_unc);
+      cnt_residue_reg <= sat_add(cnt_residue_reg, ev_residue);
+      cnt_range_reg   <= sat_add(cnt_range_reg, ev_range);
+      cnt_verify_reg  <= sat_add(cnt_verify_reg, ev_verify);
+      cnt_wdog_reg    <= sat_add(cnt_wdog_reg, ev_wdog);
+      cnt_retry_reg   <= sat_add(cnt_retry_reg, ev_retry);
     end
   end
 

@@ -27,9 +27,10 @@ module ozp_fault_ctx_scrub (
   wire       scrub_req;
   wire       rel_grant;
   wire       stop;
+  wire       retry;
   wire       end_job;
   wire [7:0] end_status;
-  wire [4:0] events;
+  wire [5:0] events;
 
   reg        init_reg = 1'b1;
   reg        dirty_reg;  // released or reset, no scrub finished since
@@ -60,12 +61,14 @@ module ozp_fault_ctx_scrub (
       .rel_req    (rel_req),
       .rel_grant  (rel_grant),
       .stop       (stop),
+      .retry      (retry),
       .end_job    (end_job),
       .end_status (end_status),
       .ev_residue (events[0]),
       .ev_range   (events[1]),
       .ev_verify  (events[2]),
       .ev_wdog    (events[3]),
+      .ev_retry   (events[5]),
       .ev_fault   (events[4])
   );
 

@@ -2,26 +2,26 @@
 `include "ozp_defs.vh"
 
 module ozp_ring_order (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  cfg_enable,
-    input wire [             `OZP_NUM_RING-1:0] ring_prio,
-    input wire [`OZP_NUM_RING*`OZP_PTR_W-1:0]   ring_sq_tail,
-    input wire [`OZP_NUM_RING*`OZP_PTR_W-1:0]   ring_cq_head,
-    input wire [               `OZP_NUM_CTX-1:0] ctx_clean_in,
-    input wire                                  desc_req_ready,
-    input wire                                  desc_rsp_valid,
-    input wire [               `OZP_DESC_W-1:0] desc_rsp_data,
-    input wire                                  desc_rsp_err,
-    input wire                                  desc_issued,
-    input wire                                  job_ready,
-    input wire                                  done_valid,
-    input wire [                `OZP_CTX_W-1:0] done_ctx,
-    input wire [                           7:0] done_status,
-    input wire                                  done_retried,
-    input wire                                  cpl_req_ready,
-    input wire                                  cpl_rsp_valid,
-    input wire                                  cpl_rsp_err
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                cfg_enable,
+    input wire [           `OZP_NUM_RING-1:0] ring_prio,
+    input wire [`OZP_NUM_RING*`OZP_PTR_W-1:0] ring_sq_tail,
+    input wire [`OZP_NUM_RING*`OZP_PTR_W-1:0] ring_cq_head,
+    input wire [            `OZP_NUM_CTX-1:0] ctx_clean_in,
+    input wire                                desc_req_ready,
+    input wire                                desc_rsp_valid,
+    input wire [             `OZP_DESC_W-1:0] desc_rsp_data,
+    input wire                                desc_rsp_err,
+    input wire                                desc_issued,
+    input wire                                job_ready,
+    input wire                                done_valid,
+    input wire [              `OZP_CTX_W-1:0] done_ctx,
+    input wire [                         7:0] done_status,
+    input wire                                done_retried,
+    input wire                                cpl_req_ready,
+    input wire                                cpl_rsp_valid,
+    input wire                                cpl_rsp_err
 );
 
   localparam NR = `OZP_NUM_RING;
@@ -52,30 +52,30 @@ module ozp_ring_order (
     end
   endgenerate
 
-  wire [NR*PW-1:0]      sq_head;
-  wire [NR*PW-1:0]      cq_tail;
-  wire [   NR-1:0]      busy;
-  wire [   NR-1:0]      halted;
-  wire [   NR-1:0]      reset_done;
-  wire [   NR-1:0]      disable_ring;
-  wire [   NR-1:0]      ev_comp;
-  wire [   NR-1:0]      ev_err;
-  wire                  rings_idle;
-  wire                  ctx_alloc;
-  wire [   CW-1:0]      ctx_alloc_id;
-  wire                  ctx_release;
-  wire [   CW-1:0]      ctx_release_id;
-  wire [   NC-1:0]      ctx_abort;
-  wire                  desc_req_valid;
-  wire [   AW-1:0]      desc_req_addr;
-  wire                  job_valid;
-  wire [   CW-1:0]      job_ctx;
+  wire [      NR*PW-1:0] sq_head;
+  wire [      NR*PW-1:0] cq_tail;
+  wire [         NR-1:0] busy;
+  wire [         NR-1:0] halted;
+  wire [         NR-1:0] reset_done;
+  wire [         NR-1:0] disable_ring;
+  wire [         NR-1:0] ev_comp;
+  wire [         NR-1:0] ev_err;
+  wire                   rings_idle;
+  wire                   ctx_alloc;
+  wire [         CW-1:0] ctx_alloc_id;
+  wire                   ctx_release;
+  wire [         CW-1:0] ctx_release_id;
+  wire [         NC-1:0] ctx_abort;
+  wire                   desc_req_valid;
+  wire [         AW-1:0] desc_req_addr;
+  wire                   job_valid;
+  wire [         CW-1:0] job_ctx;
   wire [`OZP_DESC_W-1:0] job_desc;
-  wire                  done_ready;
-  wire                  cpl_req_valid;
-  wire [   AW-1:0]      cpl_req_addr;
+  wire                   done_ready;
+  wire                   cpl_req_valid;
+  wire [         AW-1:0] cpl_req_addr;
   wire [`OZP_AXI_DW-1:0] cpl_req_data;
-  wire [   NC-1:0]      ctx_clean;
+  wire [         NC-1:0] ctx_clean;
 
   ozp_ring_mgr u_dut (
       .clk            (clk),
@@ -131,18 +131,18 @@ module ozp_ring_order (
   );
 
   // ENVIRONMENT STATE
-  reg          init_reg = 1'b1;
-  reg [NC-1:0] owned_reg;  // allocated, not released
-  reg [NC-1:0] running_reg;  // job handed over, done not yet returned
-  reg          desc_out_reg;  // descriptor requested, response not yet given
-  reg          issued_reg;  // its AR handshake seen
-  reg          cpl_out_reg;  // completion requested, response not yet given
-  reg          cpl_ok_reg;  // response of the outstanding completion is OKAY
+  reg           init_reg = 1'b1;
+  reg  [NC-1:0] owned_reg;  // allocated, not released
+  reg  [NC-1:0] running_reg;  // job handed over, done not yet returned
+  reg           desc_out_reg;  // descriptor requested, response not yet given
+  reg           issued_reg;  // its AR handshake seen
+  reg           cpl_out_reg;  // completion requested, response not yet given
+  reg           cpl_ok_reg;  // response of the outstanding completion is OKAY
 
-  wire desc_take = desc_req_valid && desc_req_ready;
-  wire cpl_take  = cpl_req_valid && cpl_req_ready;
-  wire desc_ring = desc_req_addr[17];  // ring 0 at 64 KB, ring 1 at 128 KB
-  wire cpl_ring  = cpl_req_addr[17];
+  wire          desc_take = desc_req_valid && desc_req_ready;
+  wire          cpl_take = cpl_req_valid && cpl_req_ready;
+  wire          desc_ring = desc_req_addr[17];  // ring 0 at 64 KB, ring 1 at 128 KB
+  wire          cpl_ring = cpl_req_addr[17];
 
   assign ctx_clean = ctx_clean_in & ~owned_reg;
 
@@ -208,15 +208,15 @@ module ozp_ring_order (
 
   // SCOREBOARD
   // Per ring: jobs fetched and not completed, and the index the next completion must carry.
-  reg [   1:0] open_reg    [0:USED-1];
-  reg [PW-1:0] fetch_idx_reg[0:USED-1];
-  reg [PW-1:0] next_cpl_reg[0:USED-1];
-  reg [PW-1:0] cpl_idx_reg;
-  reg          cpl_ring_reg;
-  integer      r;
+  reg     [   1:0] open_reg                                [0:USED-1];
+  reg     [PW-1:0] fetch_idx_reg                           [0:USED-1];
+  reg     [PW-1:0] next_cpl_reg                            [0:USED-1];
+  reg     [PW-1:0] cpl_idx_reg;
+  reg              cpl_ring_reg;
+  integer          r;
 
-  wire [PW-1:0] fetch_idx = desc_req_addr[7+:PW] & WRAP;
-  wire [PW-1:0] cpl_index = cpl_req_data[32+:PW];
+  wire    [PW-1:0] fetch_idx = desc_req_addr[7+:PW] & WRAP;
+  wire    [PW-1:0] cpl_index = cpl_req_data[32+:PW];
 
   always @(posedge clk) begin
     if (!rst_n) begin

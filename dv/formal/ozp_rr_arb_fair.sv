@@ -11,14 +11,14 @@ module ozp_rr_arb_fair #(
 
   localparam CW = NW + 1;
 
-  wire [ N-1:0] grant;
-  wire [NW-1:0] grant_id;
-  reg           init_reg = 1'b1;
-  reg  [ N-1:0] req_prev_reg;
-  reg  [ N-1:0] grant_prev_reg;
-  reg           advance_prev_reg;
-  reg  [CW-1:0] wait_reg         [0:N-1];
-  integer       i;
+  wire    [ N-1:0] grant;
+  wire    [NW-1:0] grant_id;
+  reg              init_reg = 1'b1;
+  reg     [ N-1:0] req_prev_reg;
+  reg     [ N-1:0] grant_prev_reg;
+  reg              advance_prev_reg;
+  reg     [CW-1:0] wait_reg         [0:N-1];
+  integer          i;
 
   ozp_rr_arb #(
       .N (N),
