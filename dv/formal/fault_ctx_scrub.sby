@@ -5,10 +5,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl rtl/ozp_fault_ctx.v ozp_fault_ctx_scrub.sv --top ozp_fault_ctx_scrub
-prep -top ozp_fault_ctx_scrub
+read_slang -I rtl rtl/ozp_fault_ctx.v ozp_fault_ctx_prop.sv --top ozp_fault_ctx_prop -G CHECK_WDOG=0
+prep -top ozp_fault_ctx_prop
 
 [files]
 rtl/ozp_defs.vh ../../rtl/ozp_defs.vh
 rtl/ozp_fault_ctx.v ../../rtl/ozp_fault_ctx.v
-ozp_fault_ctx_scrub.sv ozp_fault_ctx_scrub.sv
+ozp_fault_ctx_prop.sv ozp_fault_ctx_prop.sv

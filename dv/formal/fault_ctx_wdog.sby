@@ -5,10 +5,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl rtl/ozp_fault_ctx.v ozp_fault_ctx_wdog.sv --top ozp_fault_ctx_wdog
-prep -top ozp_fault_ctx_wdog
+read_slang -I rtl rtl/ozp_fault_ctx.v ozp_fault_ctx_prop.sv --top ozp_fault_ctx_prop -G CHECK_WDOG=1
+prep -top ozp_fault_ctx_prop
 
 [files]
 rtl/ozp_defs.vh ../../rtl/ozp_defs.vh
 rtl/ozp_fault_ctx.v ../../rtl/ozp_fault_ctx.v
-ozp_fault_ctx_wdog.sv ozp_fault_ctx_wdog.sv
+ozp_fault_ctx_prop.sv ozp_fault_ctx_prop.sv

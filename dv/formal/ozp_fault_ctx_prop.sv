@@ -1,7 +1,9 @@
-// Watchdog harness of one fault-manager context: a job that counts past its bound is stopped.
+// Harness of one fault-manager context: scrub before reuse, and a job that counts past its bound is stopped.
 `include "ozp_defs.vh"
 
-module ozp_fault_ctx_wdog (
+module ozp_fault_ctx_prop #(
+    parameter CHECK_WDOG = 0
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        alloc,
@@ -107,10 +109,16 @@ module ozp_fault_ctx_wdog (
     assume (!alloc || clean);
     assume (!release_ctx || owned_reg);
     assume (!(alloc && release_ctx));
-    assume (wd_bound < 32'd64);
     assume (!wd_start || may_start_reg);
-    assume (wd_allow == 32'd0);
-    assume (!dma_burst);
+  end
+
+  // The watchdog proof runs with short bounds and no bursts, so the count stays small.
+  always @(*) begin
+    if (CHECK_WDOG) begin
+      assume (wd_bound < 32'd64);
+      assume (wd_allow == 32'd0);
+      assume (!dma_burst);
+    end
   end
 
   // COUNTED CYCLES
@@ -143,7 +151,12 @@ module ozp_fault_ctx_wdog (
 
   // PROPERTIES
   always @(*) begin
-    if (!init_reg && rst_n) begin
+    if (!init_reg) begin
+      assert (!clean || !dirty_reg);
+      assert (!clean || !owned_reg);
+      assert (!(scrub_req && owned_reg));
+    end
+    if (CHECK_WDOG && !init_reg && rst_n) begin
       assert (!active_reg || (counted_reg <= bound_reg + 32'd3));
     end
   end
