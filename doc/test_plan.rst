@@ -75,6 +75,132 @@ range detection. It prints the row-to-row skew, the cycles per product against
 L·max(4, L/8), and the busy fraction of two interleaved 17-word chains and of
 one 33-word chain.
 
+Fault injection
+===============
+
+Faults are injected by ``dv/sva/ozp_fault_inject.sv``, a test module bound
+into ``ozp_pka`` next to the checkers. The testbench steers it through DPI in
+every cycle, and nothing in the design is switched or changed for it. A
+register fault is a ``force`` of the inverted bits followed at once by a
+``release``, in the low half of the clock. The register therefore holds the
+wrong value for the rest of that cycle, and its own next-state logic takes over
+at the next edge, as after a real upset. A store fault is written into the word
+of the SRAM macro model, because a macro has no register to force. The same
+module reports what the tests need to aim a fault and judge it: the job
+hand-off with its context and tag, load responses, array detections, slot
+flushes, double-bit errors, ``fm_stop``, ``init_done`` and the first AR after
+reset. It also reads every store word for the scrub checks.
+
+The cases are in ``dv/tests/cases/fault.list`` and run with ``make test-top``.
+
+Injection points
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Register (under ``u_mont_array``)
+     - Bits
+     - Used by
+   * - 0, 1
+     - ``g_slot[i].u_slot.u_issue.pushed_rows_reg`` (row parameters pushed, 0 to L)
+     - 7
+     - ``fault_row_count``
+   * - 2, 3
+     - ``g_slot[i].u_slot.u_issue.rd_rows_reg``
+     - 7
+     - probes
+   * - 4, 5
+     - ``g_slot[i].u_slot.u_issue.own_left_reg`` (rows left, L − 1 down to 0)
+     - 7
+     - probes
+   * - 6
+     - ``u_wrap.run_active_reg``
+     - 1
+     - ``fault_lost_row_wrap``
+   * - 7
+     - ``u_wrap.run_left_reg``
+     - 7
+     - probes
+   * - 8, 9
+     - ``g_pe[i].u_pe.meta_reg[1]`` (bit 0 beat valid, bit 1 slot)
+     - 6
+     - ``fault_lost_row_pe``
+   * - 10, 11
+     - ``g_pe[i].u_pe.ab_sum_reg``
+     - 128
+     - ``fault_residue``
+   * - 12, 13
+     - ``g_pe[i].u_pe.word_reg``
+     - 64
+     - ``fault_residue`` with ``reg=word``
+   * - 14
+     - ``u_wrap.cut_active_reg``
+     - 1
+     - probes
+   * - 15 to 22
+     - ``g_pe[i].u_pe.result_row_reg``, polled with ``row1_reg``
+     - 1
+     - probes
+   * - 23
+     - all eight ``result_row_reg`` at once
+     - 8
+     - ``fault_last_row``
+
+Store words are addressed by context, half and word. Half *h* of context *c* is
+``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
+macro pair ``u_macro_lo`` and ``u_macro_hi``.
+
+Cases
+-----
+
+Every case runs the fault through the top-level bench, so every result that
+reaches memory is compared with the model, and a faulted job must leave its
+result bytes untouched unless it completes OK. A transient fault must give the
+outcome of the interface note: the job is retried once and completes OK with
+RETRIED, and CNT_RETRY counts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Fault
+     - What is checked
+   * - ``fault_row_count``
+     - ``pushed_rows_reg`` of the job's slot flipped from 32 to 33 in a 2,048-bit MODEXP (w = 5)
+     - an array detection, one detection count, OK with RETRIED, the next job on the ring
+   * - ``fault_last_row``
+     - result-row flag set on the element that begins row 31 of a product
+     - as above
+   * - ``fault_lost_row_pe``, ``fault_lost_row_wrap``
+     - valid flag of every beat of one row of the job's slot cleared in element 1, or the wrap FIFO's row in progress dropped, twice in a row, with a second ring busy
+     - CNT_WDOG, a flush of the slot, ``slot_free`` back within 4 L + 2 ``NUM_PE`` + 300 cycles, OK with RETRIED, the second ring's jobs, every context zero when idle, both slots serving new jobs
+   * - ``fault_reset_scrub``
+     - ``rst_n`` asserted while four rings run, every context holding operands
+     - every store word zero at the first descriptor AR after reset, STATUS.INIT_DONE 0 in the first read after reset and until the scrub ends, no descriptor read while it reads 0, INIT_DONE within 12,289 cycles
+   * - ``fault_grant_wait``
+     - none. Three high-class rings full of 2,048-bit MODEXP jobs (w = 5) and one low-class job
+     - the low-class job completes OK within its own watchdog bound plus three high-class bounds, no watchdog expiry, the high-class rings still busy when it ends
+   * - ``fault_timing_s64``
+     - none. A 4,096-bit MODEXP (w = 5) beside a fixed background job on another ring, with exponents 1, all ones and random, each run from reset
+     - equal CYCLES for the measured job, and for the background job, across the three runs
+   * - ``fault_ecc_double``, ``fault_ecc_single``
+     - two bits, or one, of the lowest exponent word of the job's context flipped once its loads have ended, with three other rings running
+     - double: FAULT_ECC with RETRIED, a double-bit error reported for that context only, CNT_ECC_UNC, the other jobs OK. Single: OK, CNT_ECC_COR, no double-bit error
+   * - ``fault_residue``
+     - bit 5 of element 1's a·b sum flipped for one cycle during a MODEXP
+     - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring
+
+The interface note gives no status code or counter to a length detection, so
+``fault_row_count`` accepts any one detection counter and prints which one rose.
+Whether a corrected error sets INT_STATUS.FAULT is not specified either, so
+``fault_ecc_single`` does not check that bit.
+
+A case line can add ``probe=N`` to ``fault_row_count`` to print the first N
+values of its point instead of flipping it, and ``events=1`` to any case to
+print the events the bound module saw.
+
 Planned cases
 =============
 

@@ -79,3 +79,24 @@ bind ozp_mont_array ozp_array_chk u_array_chk (
     .det_code  (det_code),
     .slot_ctx  (slot_ctx)
 );
+
+// FAULT INJECTION
+bind ozp_pka ozp_fault_inject u_fault_inject (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_valid    (job_valid),
+    .job_ready    (job_ready),
+    .job_ctx      (job_ctx),
+    .job_tag      (job_desc[63:32]),
+    .ld_rsp_valid (ld_rsp_valid),
+    .ld_rsp_ctx   (ld_rsp_ctx),
+    .slot_free    (arr_slot_free),
+    .flush        (arr_flush),
+    .det_valid    (arr_det_valid),
+    .det_code     (arr_det_code),
+    .slot_ctx     (arr_slot_ctx),
+    .ded_ctx      (ded_ctx),
+    .fm_stop      (fm_stop),
+    .init_done    (init_done),
+    .m_axi_arvalid(m_axi_arvalid)
+);

@@ -3,7 +3,7 @@ TB_BUILD      := $(BUILD)/tb
 TB_OBJ        := $(TB_BUILD)/obj
 TB_SIM        := $(TB_OBJ)/Vozp_pka
 TB_SELFTEST   := $(TB_BUILD)/selftest
-TB_CASES      := dv/tests/cases/ci.list
+TB_CASES      := dv/tests/cases/ci.list dv/tests/cases/fault.list
 ifeq ($(TOP_SET),full)
 TB_CASES      += dv/tests/cases/full.list
 endif
@@ -18,7 +18,7 @@ TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv \
                  ozp_opstore_chk.sv ozp_opstore_bank_chk.sv ozp_aux_alu_sva.sv ozp_fault_mgr_sva.sv \
                  ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv \
-                 ozp_pka_binds.sv ozp_opstore_binds.sv
+                 ozp_fault_inject.sv ozp_pka_binds.sv ozp_opstore_binds.sv
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.

@@ -4,6 +4,8 @@
 #include "cases.h"
 #include "verilated.h"
 
+void register_fault_tests();
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<Case> cases;
@@ -30,5 +32,6 @@ int main(int argc, char** argv) {
   }
   register_model_tests();
   register_top_tests();
+  register_fault_tests();
   return run_cases(cases, only, stop_on_failure);
 }

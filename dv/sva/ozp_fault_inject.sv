@@ -1,0 +1,417 @@
+// Fault injection into chosen registers and store words, steered from the testbench through DPI.
+`include "ozp_defs.vh"
+
+module ozp_fault_inject #(
+    parameter NS = `OZP_NUM_SLOT,
+    parameter NC = `OZP_NUM_CTX
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // JOB HAND-OFF AND LOADS
+    input wire                   job_valid,
+    input wire                   job_ready,
+    input wire [`OZP_CTX_W-1:0]  job_ctx,
+    input wire [           31:0] job_tag,
+    input wire                   ld_rsp_valid,
+    input wire [`OZP_CTX_W-1:0]  ld_rsp_ctx,
+
+    // ARRAY SLOTS
+    input wire [           NS-1:0] slot_free,
+    input wire [           NS-1:0] flush,
+    input wire [           NS-1:0] det_valid,
+    input wire [         2*NS-1:0] det_code,
+    input wire [NS*`OZP_CTX_W-1:0] slot_ctx,
+
+    // STORE AND FAULT MANAGER
+    input wire [NC-1:0] ded_ctx,
+    input wire [NC-1:0] fm_stop,
+    input wire          init_done,
+
+    // MEMORY MASTER
+    input wire m_axi_arvalid
+);
+
+  // Injection points. The testbench names them by index.
+  //
+  //  index  register                                           width
+  //  0, 1   g_slot[i].u_slot.u_issue.pushed_rows_reg            7    row parameters pushed
+  //  2, 3   g_slot[i].u_slot.u_issue.rd_rows_reg                7    rows read for issue
+  //  4, 5   g_slot[i].u_slot.u_issue.own_left_reg               7    rows left on the owning element
+  //  6      u_wrap.run_active_reg                               1    wrap FIFO row in progress
+  //  7      u_wrap.run_left_reg                                 7    beats left of that row
+  //  8, 9   g_pe[i].u_pe.meta_reg[1]                            6    first-stage beat flags, bit 0 valid
+  //  10, 11 g_pe[i].u_pe.ab_sum_reg                             128  a*b carry-save sum
+  //  12, 13 g_pe[i].u_pe.word_reg                               64   column output word
+  //  14     u_wrap.cut_active_reg                               1    wrap FIFO row being cut from the ring
+  //  15-22  g_pe[i].u_pe.result_row_reg                         1    row gives the product's result
+  //         (polled with g_pe[i].u_pe.row1_reg, the row index of stage 1, in the high word)
+  //  23     all eight result_row_reg at once: row1_reg of element i in byte i of
+  //         the low word, the flags in the high word, mask bit i flips element i
+  localparam NUM_POINT = 24;
+  localparam ALL_RESULT_ROWS = 23;
+
+  import "DPI-C" function int ozp_fault_armed(
+    input int slot_ctx_bits,
+    input int slot_free_bits
+  );
+  import "DPI-C" function void ozp_fault_poll(
+    input  int     point,
+    input  longint value_lo,
+    input  longint value_hi,
+    output longint mask_lo,
+    output longint mask_hi
+  );
+  import "DPI-C" function void ozp_fault_event(
+    input int kind,
+    input int arg0,
+    input int arg1,
+    input int arg2
+  );
+  import "DPI-C" function int ozp_fault_store_cmd(
+    input  int     bank,
+    output int     word,
+    output longint mask_lo,
+    output longint mask_hi
+  );
+  import "DPI-C" function void ozp_fault_store_word(
+    input int     bank,
+    input int     word,
+    input longint low_macro,
+    input longint high_macro
+  );
+
+  localparam EV_JOB = 0;
+  localparam EV_DET = 1;
+  localparam EV_DED = 2;
+  localparam EV_AR = 3;
+  localparam EV_LOAD = 4;
+  localparam EV_FLUSH = 5;
+  localparam EV_STOP = 6;
+  localparam EV_INIT = 7;
+
+  // OBSERVED EVENTS
+  // Sampled at the rising edge, so every value is the one of the ending cycle.
+  reg init_done_seen;
+  reg arvalid_seen;
+  integer slot;
+  integer ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_seen <= 1'b0;
+      arvalid_seen   <= 1'b0;
+    end else begin
+      if (job_valid && job_ready) ozp_fault_event(EV_JOB, int'(job_ctx), int'(job_tag), 0);
+      if (ld_rsp_valid) ozp_fault_event(EV_LOAD, int'(ld_rsp_ctx), 0, 0);
+      for (slot = 0; slot < NS; slot = slot + 1) begin
+        if (det_valid[slot])
+          ozp_fault_event(EV_DET, slot, int'(det_code[2*slot+:2]),
+                          int'(slot_ctx[`OZP_CTX_W*slot+:`OZP_CTX_W]));
+        if (flush[slot])
+          ozp_fault_event(EV_FLUSH, slot, int'(slot_ctx[`OZP_CTX_W*slot+:`OZP_CTX_W]), 0);
+      end
+      for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
+        if (ded_ctx[ctx]) ozp_fault_event(EV_DED, ctx, 0, 0);
+        if (fm_stop[ctx]) ozp_fault_event(EV_STOP, ctx, 0, 0);
+      end
+      if (init_done && !init_done_seen) begin
+        init_done_seen <= 1'b1;
+        ozp_fault_event(EV_INIT, 0, 0, 0);
+      end
+      if (m_axi_arvalid && !arvalid_seen) begin
+        arvalid_seen <= 1'b1;
+        ozp_fault_event(EV_AR, 0, 0, 0);
+      end
+    end
+  end
+
+  // REGISTER FLIPS
+  // A flip is a force of the inverted bits and an immediate release, in the
+  // low half of the clock, so the register holds the wrong value for exactly
+  // the rest of that cycle and its own next-state logic takes over at the edge.
+  int point;
+  longint value_lo;
+  longint value_hi;
+  longint mask_lo;
+  longint mask_hi;
+
+  always @(negedge clk) begin
+    point = ozp_fault_armed(int'(slot_ctx), int'(slot_free));
+    if (point >= 0 && point < NUM_POINT) begin
+      value_lo = 0;
+      value_hi = 0;
+      case (point)
+        0: value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.pushed_rows_reg);
+        1: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.pushed_rows_reg);
+        2: value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.rd_rows_reg);
+        3: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg);
+        4: value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg);
+        5: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg);
+        6: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_active_reg);
+        7: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_left_reg);
+        8: value_lo = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1]);
+        9: value_lo = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1]);
+        10: begin
+          value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg[63:0];
+          value_hi = ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg[127:64];
+        end
+        11: begin
+          value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg[63:0];
+          value_hi = ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg[127:64];
+        end
+        12: value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg;
+        13: value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.word_reg;
+        14: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.cut_active_reg);
+        15: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.row1_reg);
+        end
+        16: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.row1_reg);
+        end
+        17: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[2].u_pe.row1_reg);
+        end
+        18: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[3].u_pe.row1_reg);
+        end
+        19: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[4].u_pe.row1_reg);
+        end
+        20: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[5].u_pe.row1_reg);
+        end
+        21: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[6].u_pe.row1_reg);
+        end
+        22: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[7].u_pe.row1_reg);
+        end
+        ALL_RESULT_ROWS: begin
+          value_lo[0+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[0].u_pe.row1_reg};
+          value_hi[0] = ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;
+          value_lo[8+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[1].u_pe.row1_reg};
+          value_hi[1] = ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg;
+          value_lo[16+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[2].u_pe.row1_reg};
+          value_hi[2] = ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg;
+          value_lo[24+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[3].u_pe.row1_reg};
+          value_hi[3] = ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg;
+          value_lo[32+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[4].u_pe.row1_reg};
+          value_hi[4] = ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg;
+          value_lo[40+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[5].u_pe.row1_reg};
+          value_hi[5] = ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg;
+          value_lo[48+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[6].u_pe.row1_reg};
+          value_hi[6] = ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg;
+          value_lo[56+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[7].u_pe.row1_reg};
+          value_hi[7] = ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
+        end
+        default: ;
+      endcase
+
+      ozp_fault_poll(point, value_lo, value_hi, mask_lo, mask_hi);
+
+      if (mask_lo != 0 || mask_hi != 0) begin
+        case (point)
+          0: begin
+            force ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.pushed_rows_reg =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.pushed_rows_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.pushed_rows_reg;
+          end
+          1: begin
+            force ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.pushed_rows_reg =
+                ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.pushed_rows_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.pushed_rows_reg;
+          end
+          2: begin
+            force ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.rd_rows_reg =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.rd_rows_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.rd_rows_reg;
+          end
+          3: begin
+            force ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg =
+                ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg;
+          end
+          4: begin
+            force ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg;
+          end
+          5: begin
+            force ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg =
+                ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg;
+          end
+          6: begin
+            force ozp_pka.u_mont_array.u_wrap.run_active_reg =
+                ozp_pka.u_mont_array.u_wrap.run_active_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.u_wrap.run_active_reg;
+          end
+          7: begin
+            force ozp_pka.u_mont_array.u_wrap.run_left_reg =
+                ozp_pka.u_mont_array.u_wrap.run_left_reg ^ mask_lo[`OZP_LEN_W-1:0];
+            release ozp_pka.u_mont_array.u_wrap.run_left_reg;
+          end
+          8: begin
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1] =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1] ^ mask_lo[5:0];
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1];
+          end
+          9: begin
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1] =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1] ^ mask_lo[5:0];
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1];
+          end
+          10: begin
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg ^ {mask_hi, mask_lo};
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg;
+          end
+          11: begin
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg ^ {mask_hi, mask_lo};
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg;
+          end
+          12: begin
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg ^ mask_lo;
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg;
+          end
+          13: begin
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.word_reg =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.word_reg ^ mask_lo;
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.word_reg;
+          end
+          14: begin
+            force ozp_pka.u_mont_array.u_wrap.cut_active_reg =
+                ozp_pka.u_mont_array.u_wrap.cut_active_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.u_wrap.cut_active_reg;
+          end
+          15: begin
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;
+          end
+          16: begin
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg;
+          end
+          17: begin
+            force ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg;
+          end
+          18: begin
+            force ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg;
+          end
+          19: begin
+            force ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg;
+          end
+          20: begin
+            force ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg;
+          end
+          21: begin
+            force ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg;
+          end
+          22: begin
+            force ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg =
+                ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg ^ mask_lo[0];
+            release ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
+          end
+          default: ;
+        endcase
+        if (point == ALL_RESULT_ROWS && mask_lo[0]) begin
+          force ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[1]) begin
+          force ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[2]) begin
+          force ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[3]) begin
+          force ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[4]) begin
+          force ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[5]) begin
+          force ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[6]) begin
+          force ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg;
+        end
+        if (point == ALL_RESULT_ROWS && mask_lo[7]) begin
+          force ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg =
+              ~ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
+          release ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
+        end
+      end
+    end
+  end
+
+
+  // STORE WORDS
+  // A store word is the 72-bit code in the low bits of a pair of 39-bit
+  // macros. Bank b holds context b / 2, half b % 2. Flips go straight into the
+  // macro model, which has no port to force.
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2 * NC; bank = bank + 1) begin : g_bank
+      int     command;
+      int     word;
+      longint flip_lo;
+      longint flip_hi;
+      integer index;
+
+      always @(negedge clk) begin
+        command = ozp_fault_store_cmd(bank, word, flip_lo, flip_hi);
+        if (command == 1) begin
+          ozp_pka.u_opstore.gen_bank[bank].u_bank.u_ram.gen_macro.u_macro_lo.mem[word[10:0]] =
+              ozp_pka.u_opstore.gen_bank[bank].u_bank.u_ram.gen_macro.u_macro_lo.mem[word[10:0]] ^ flip_lo[38:0];
+          ozp_pka.u_opstore.gen_bank[bank].u_bank.u_ram.gen_macro.u_macro_hi.mem[word[10:0]] =
+              ozp_pka.u_opstore.gen_bank[bank].u_bank.u_ram.gen_macro.u_macro_hi.mem[word[10:0]] ^ flip_hi[38:0];
+        end else if (command == 2) begin
+          for (index = 0; index < `OZP_BANK_WORDS; index = index + 1) begin
+            ozp_fault_store_word(
+                bank, index,
+                longint'(ozp_pka.u_opstore.gen_bank[bank].u_bank.u_ram.gen_macro.u_macro_lo.mem[index]),
+                longint'(ozp_pka.u_opstore.gen_bank[bank].u_bank.u_ram.gen_macro.u_macro_hi.mem[index]));
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

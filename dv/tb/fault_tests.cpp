@@ -1,0 +1,1104 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vozp_pka__Dpi.h"
+#include "bench.h"
+#include "cases.h"
+
+namespace {
+
+// MEMORY LAYOUT
+const uint64_t kSqBase = 0x0000000100000000ull;
+const uint64_t kCqBase = 0x0000000100800000ull;
+const uint64_t kDataBase = 0x0000000300000000ull;
+const uint8_t kResultFill = 0xa5;
+
+// REGISTERS NOT NAMED IN bench.h
+const uint32_t R_CNT_ECC_COR = 0x030;
+const uint32_t R_CNT_ECC_UNC = 0x034;
+const uint32_t R_CNT_RESIDUE = 0x038;
+const uint32_t R_CNT_RANGE = 0x03c;
+const uint32_t R_CNT_VERIFY = 0x040;
+const uint32_t kFaultBit = 1u << 16;
+
+// STORE GEOMETRY AND REGIONS
+const unsigned kBanks = 8;
+const unsigned kBankWords = 2048;
+const unsigned kRegionExp = 0x500;
+
+// ARRAY LIMITS
+const unsigned kNumPe = 8;
+const uint64_t kScrubMax = 12289;  // scrub_done after scrub_req, at most
+
+std::string hex(uint64_t value) {
+  char buffer[24];
+  snprintf(buffer, sizeof buffer, "0x%llx", (unsigned long long)value);
+  return buffer;
+}
+
+// INJECTION POINTS
+// Indices of the register table in ozp_fault_inject. Slot and element
+// variants follow their base index.
+enum Point : int {
+  P_PUSHED_ROWS = 0,
+  P_READ_ROWS = 2,
+  P_OWN_LEFT = 4,
+  P_WRAP_RUN = 6,
+  P_WRAP_LEFT = 7,
+  P_PE_META = 8,
+  P_PE_AB_SUM = 10,
+  P_PE_WORD = 12,
+  P_WRAP_CUT = 14,
+  P_RESULT_ROW = 15,
+  P_ALL_RESULT_ROWS = 23,
+};
+
+enum EventKind : int {
+  EV_JOB = 0,
+  EV_DET = 1,
+  EV_DED = 2,
+  EV_AR = 3,
+  EV_LOAD = 4,
+  EV_FLUSH = 5,
+  EV_STOP = 6,
+  EV_INIT = 7,
+  EV_SLOT_FREE = 8,  // seen by the testbench, not by the bound module
+};
+enum DetCode : int { DET_RESIDUE = 1, DET_RANGE = 2, DET_LENGTH = 3 };
+
+const char* det_name(int code) {
+  switch (code) {
+    case DET_RESIDUE: return "RESIDUE";
+    case DET_RANGE: return "RANGE";
+    case DET_LENGTH: return "LENGTH";
+    default: return "NONE";
+  }
+}
+
+struct Event {
+  uint64_t cycle;
+  int kind, arg0, arg1, arg2;
+};
+
+struct StoreFlip {
+  unsigned word;
+  uint64_t low, high;  // bits of the low and high 39-bit macro
+};
+
+// State shared with the bound injection module. Each test installs its own
+// callbacks and clears everything when it ends.
+struct FaultHub {
+  Bench* bench = nullptr;
+  std::function<int(unsigned, unsigned)> arm;  // slot contexts, slot_free bits -> point or -1
+  std::function<void(int, uint64_t, uint64_t, uint64_t&, uint64_t&)> poll;
+  std::function<void(const Event&)> on_event;
+  std::vector<Event> events;
+  std::array<std::deque<StoreFlip>, kBanks> flips;
+  std::array<bool, kBanks> dump_wanted{};
+  std::vector<std::array<uint64_t, 2>> dump;
+  uint64_t dump_cycle = 0;
+  unsigned flips_applied = 0;
+  int slot_free = -1;
+};
+
+FaultHub hub;
+
+// Clears the hub when a test ends, also by an exception.
+struct HubScope {
+  explicit HubScope(Bench& bench) {
+    hub = FaultHub();
+    hub.bench = &bench;
+  }
+  ~HubScope() { hub = FaultHub(); }
+};
+
+uint64_t hub_cycle() { return hub.bench ? hub.bench->cycle() : 0; }
+
+}  // namespace
+
+// DPI
+
+extern "C" int ozp_fault_armed(int slot_ctx_bits, int slot_free_bits) {
+  // slot_free changes are kept as events of their own
+  if (slot_free_bits != hub.slot_free) {
+    hub.events.push_back({hub_cycle(), EV_SLOT_FREE, slot_free_bits, slot_ctx_bits, 0});
+    hub.slot_free = slot_free_bits;
+  }
+  return hub.arm ? hub.arm(unsigned(slot_ctx_bits), unsigned(slot_free_bits)) : -1;
+}
+
+extern "C" void ozp_fault_poll(int point, long long value_lo, long long value_hi, long long* mask_lo,
+                               long long* mask_hi) {
+  uint64_t low = 0, high = 0;
+  if (hub.poll) hub.poll(point, uint64_t(value_lo), uint64_t(value_hi), low, high);
+  *mask_lo = (long long)low;
+  *mask_hi = (long long)high;
+}
+
+extern "C" void ozp_fault_event(int kind, int arg0, int arg1, int arg2) {
+  Event event{hub_cycle(), kind, arg0, arg1, arg2};
+  hub.events.push_back(event);
+  if (hub.on_event) hub.on_event(event);
+}
+
+extern "C" int ozp_fault_store_cmd(int bank, int* word, long long* mask_lo, long long* mask_hi) {
+  if (bank < 0 || unsigned(bank) >= kBanks) return 0;
+  std::deque<StoreFlip>& queue = hub.flips[bank];
+  if (!queue.empty()) {
+    *word = int(queue.front().word);
+    *mask_lo = (long long)queue.front().low;
+    *mask_hi = (long long)queue.front().high;
+    queue.pop_front();
+    hub.flips_applied++;
+    return 1;
+  }
+  if (hub.dump_wanted[bank]) {
+    hub.dump_wanted[bank] = false;
+    hub.dump_cycle = hub_cycle();
+    return 2;
+  }
+  return 0;
+}
+
+extern "C" void ozp_fault_store_word(int bank, int word, long long low_macro, long long high_macro) {
+  if (bank < 0 || unsigned(bank) >= kBanks || word < 0 || unsigned(word) >= kBankWords) return;
+  if (hub.dump.size() != kBanks * kBankWords) return;
+  hub.dump[bank * kBankWords + word] = {uint64_t(low_macro), uint64_t(high_macro)};
+}
+
+namespace {
+
+// STORE ACCESS
+
+void request_dump() {
+  hub.dump.assign(kBanks * kBankWords, {~0ull, ~0ull});
+  hub.dump_wanted.fill(true);
+}
+
+bool dump_pending() {
+  for (bool wanted : hub.dump_wanted) {
+    if (wanted) return true;
+  }
+  return false;
+}
+
+// Reads every store word through the macro models, without the design noticing.
+bool dump_store(Bench& bench) {
+  request_dump();
+  for (unsigned i = 0; i < 4 && dump_pending(); i++) bench.tick();
+  if (dump_pending()) {
+    bench.fail("store dump never ran");
+    return false;
+  }
+  return true;
+}
+
+// Words of a context whose 78 macro bits are not all zero. A word holding zero
+// with a valid code is all zero, because the code is linear and the pad bits
+// are written as zero.
+unsigned nonzero_words(unsigned ctx, std::string* first) {
+  unsigned count = 0;
+  for (unsigned half = 0; half < 2; half++) {
+    unsigned bank = 2 * ctx + half;
+    for (unsigned word = 0; word < kBankWords; word++) {
+      const std::array<uint64_t, 2>& value = hub.dump[bank * kBankWords + word];
+      if ((value[0] & 0x7fffffffffull) == 0 && (value[1] & 0x7fffffffffull) == 0) continue;
+      if (!count && first)
+        *first = "bank " + std::to_string(half) + " word " + hex(word) + " holds " + hex(value[1]) + ":" + hex(value[0]);
+      count++;
+    }
+  }
+  return count;
+}
+
+// Flips bits of one store word of a context through its macro model.
+void flip_store_word(unsigned ctx, unsigned half, unsigned word, uint64_t low, uint64_t high) {
+  hub.flips[2 * ctx + half].push_back({word, low, high});
+}
+
+// OPERANDS AND DESCRIPTORS
+
+// Places every string at the same offset of a new page, so that equal jobs
+// move equal beats.
+class Placer {
+ public:
+  explicit Placer(Bench& bench) : bench_(bench), next_(kDataBase) {}
+
+  uint64_t place(const std::vector<uint8_t>& bytes) {
+    uint64_t addr = ((next_ + 4095) & ~4095ull) + 3;
+    bench_.mem().write_bytes(addr, bytes);
+    next_ = addr + bytes.size();
+    return addr;
+  }
+
+ private:
+  Bench& bench_;
+  uint64_t next_;
+};
+
+struct JobSpec {
+  uint8_t opcode = OP_MODEXP;
+  unsigned s = 8;
+  unsigned window = 4;
+  unsigned x_bits = 64;
+  bool r2n = true;
+  BigNum n, a, b, x;
+};
+
+// Odd modulus of exactly s words with the top bit set
+BigNum full_modulus(unsigned s, std::mt19937_64& rng) {
+  BigNum n = BigNum::random_bits(64 * s - 1, rng);
+  n = BigNum::add(n, BigNum::power_of_two(64 * s - 1));
+  if (!n.is_odd()) n = BigNum::add(n, BigNum(1));
+  return n;
+}
+
+BigNum all_ones(unsigned bits) { return BigNum::sub(BigNum::power_of_two(bits), BigNum(1)); }
+
+JobSpec modexp_spec(std::mt19937_64& rng, unsigned s, unsigned window, unsigned x_bits) {
+  JobSpec spec;
+  spec.s = s;
+  spec.window = window;
+  spec.x_bits = x_bits;
+  spec.n = full_modulus(s, rng);
+  spec.a = BigNum::random_below(spec.n, rng);
+  spec.x = BigNum::random_bits(x_bits, rng);
+  if (spec.x.is_zero()) spec.x = BigNum(1);
+  return spec;
+}
+
+Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec, uint32_t tag) {
+  Descriptor d;
+  d.set(D_OPCODE, 1, spec.opcode);
+  d.set(D_FLAGS, 1, spec.r2n ? FLAG_R2N : 0);
+  d.set(D_WINDOW, 1, spec.window);
+  d.set(D_TAG, 4, tag);
+  d.set(D_NWORDS, 2, spec.s);
+  if (spec.opcode == OP_MODEXP) d.set(D_XBITS, 2, spec.x_bits);
+  for (unsigned offset = D_PTR_RESULT; offset < 128; offset += 8) d.set(offset, 8, 0x0000000700000000ull);
+
+  const size_t length = 8ull * spec.s;
+  d.set(D_PTR_N, 8, placer.place(spec.n.to_be(length)));
+  d.set(D_PTR_A, 8, placer.place(spec.a.to_be(length)));
+  if (spec.opcode == OP_MODMUL) d.set(D_PTR_B, 8, placer.place(spec.b.to_be(length)));
+  if (spec.opcode == OP_MODEXP) d.set(D_PTR_X, 8, placer.place(spec.x.low_bits(spec.x_bits).to_be((spec.x_bits + 7) / 8)));
+  if (spec.r2n) d.set(D_PTR_R2N, 8, placer.place(r_squared(spec.n, spec.s).to_be(length)));
+  d.set(D_PTR_RESULT, 8, placer.place(std::vector<uint8_t>(length, kResultFill)));
+  return d;
+}
+
+// Operand loads of a MODEXP or MODMUL
+unsigned load_count(const Descriptor& d) { return 3 + ((d.flags() & FLAG_R2N) ? 1 : 0); }
+
+// Watchdog bound of the architecture note, without the WD_ALLOW share
+uint64_t watchdog_bound(const Descriptor& d) {
+  const uint64_t s = d.n_words(), length = s + 1;
+  uint64_t doublings = 0;
+  if (!(d.flags() & FLAG_R2N)) {
+    uint64_t odd = length;
+    while (!(odd & 1)) odd >>= 1;
+    doublings = 128 + odd + 1;
+  }
+  uint64_t words = 2 * length + s;
+  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
+  if (d.opcode() == OP_MODMUL) words += length;
+  if (d.flags() & FLAG_R2N) words += length;
+  return uint64_t(schedule_products(d)) * length * (length + 73) + 5 * 8 * (length + 8) +
+         doublings * 8 * (length + 8) + 512 + 4 * words + 4096;
+}
+
+uint64_t allowance(Bench& bench) {
+  uint64_t total = 20000;
+  for (const Job& job : bench.jobs()) total += 2 * watchdog_bound(job.desc) + 50000;
+  return total;
+}
+
+// RINGS
+
+void setup_rings(Bench& bench, unsigned count, unsigned high_mask) {
+  for (unsigned ring = 0; ring < count; ring++) {
+    RingSetup setup;
+    setup.sq_base = kSqBase + 0x10000ull * ring;
+    setup.cq_base = kCqBase + 0x10000ull * ring;
+    setup.sq_log2 = 4;
+    setup.cq_log2 = 4;
+    setup.high = (high_mask >> ring) & 1;
+    bench.setup_ring(ring, setup);
+  }
+}
+
+BenchOptions options(const Case& c) {
+  BenchOptions o;
+  o.seed = c.seed();
+  if (c.get("bp", 0) == 1) o.bp = Backpressure{0.7, 0.7, 0.7, 0.7, 0.7, 0.0, 0};
+  o.trace_jobs = c.get("trace", 0);
+  return o;
+}
+
+const char* event_name(int kind) {
+  static const char* names[] = {"job",  "detection", "double-bit error", "first AR", "load done",
+                                "flush", "stop",     "init done",        "slot_free"};
+  return kind >= 0 && kind < 9 ? names[kind] : "?";
+}
+
+// events=1 in a case line prints every observed event
+void print_events(const Case& c) {
+  if (!c.get("events", 0)) return;
+  unsigned shown = 0;
+  std::array<uint64_t, 4> last_stop{};
+  for (const Event& e : hub.events) {
+    // fm_stop is a level, so only its first cycle of a run is shown
+    if (e.kind == EV_STOP) {
+      bool repeat = last_stop[e.arg0 & 3] + 1 == e.cycle;
+      last_stop[e.arg0 & 3] = e.cycle;
+      if (repeat) continue;
+    }
+    if (shown++ > 400) break;
+    printf("    event cycle %llu %s %d %d %d\n", (unsigned long long)e.cycle, event_name(e.kind), e.arg0, e.arg1, e.arg2);
+  }
+}
+
+unsigned finish(Bench& bench, bool ran) {
+  if (ran) {
+    bench.check_quiescent();
+    bench.clear_interrupts();
+  }
+  for (const Job& job : bench.jobs()) {
+    if (!job.completed && !job.lost) bench.fail(job.label + ": no completion");
+  }
+  return bench.error_count();
+}
+
+// A failed job leaves its result bytes as they were. An OK job leaves the
+// model's result, which the bench has already compared byte by byte.
+void check_result_memory(Bench& bench, int id) {
+  const Job& job = bench.jobs()[id];
+  const uint64_t addr = job.desc.ptr(D_PTR_RESULT), length = 8ull * job.desc.n_words();
+  std::vector<uint8_t> seen = bench.mem().read_bytes(addr, length);
+  if (seen == std::vector<uint8_t>(length, kResultFill)) return;
+  if (job.completed && job.record.status == ST_OK && seen == job.expect.result) return;
+  bench.fail(job.label + ": result memory holds neither the old bytes nor the model's result");
+}
+
+struct Counters {
+  std::array<uint32_t, 7> value{};
+  uint32_t get(uint32_t addr) const { return value[(addr - R_CNT_FIRST) / 4]; }
+};
+
+Counters read_counters(Bench& bench) {
+  Counters counters;
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) counters.value[(addr - R_CNT_FIRST) / 4] = bench.reg_read(addr);
+  return counters;
+}
+
+std::string counter_text(const Counters& c) {
+  char text[160];
+  snprintf(text, sizeof text, "ECC_COR %u ECC_UNC %u RESIDUE %u RANGE %u VERIFY %u WDOG %u RETRY %u", c.value[0],
+           c.value[1], c.value[2], c.value[3], c.value[4], c.value[5], c.value[6]);
+  return text;
+}
+
+// Tells the bench about counts that the test has checked itself, so that its
+// quiescent check agrees, and clears INT_STATUS.FAULT.
+void accept_counts(Bench& bench, uint32_t addr, uint32_t count) {
+  while (bench.expected_count(addr) < count) bench.expect_fault(addr);
+}
+
+void clear_fault_bit(Bench& bench) {
+  bench.reg_write(R_INT_STATUS, kFaultBit);
+  bench.ticks(4);
+}
+
+// The completion a transient fault must give: OK with RETRIED, after one
+// counted retry.
+void expect_retried_ok(Bench& bench, int id) {
+  bench.jobs()[id].expected_flags = 1;
+  bench.expect_fault(R_CNT_RETRY);
+}
+
+void report_job(const Job& job) {
+  if (!job.completed) {
+    printf("    %s: no completion\n", job.label.c_str());
+    return;
+  }
+  printf("    %s: completion %s flags %u, %u cycles\n", job.label.c_str(), status_name(job.record.status),
+         job.record.flags, job.record.cycles);
+}
+
+// Array detections reported for a context after a cycle
+std::vector<Event> detections(int ctx, uint64_t after) {
+  std::vector<Event> found;
+  for (const Event& e : hub.events) {
+    if (e.kind == EV_DET && e.arg2 == ctx && e.cycle >= after) found.push_back(e);
+  }
+  return found;
+}
+
+// The slot, if any, whose chain belongs to a context
+int slot_of(int ctx, unsigned slot_ctx, unsigned slot_free) {
+  for (int slot = 0; slot < 2; slot++) {
+    if (!((slot_free >> slot) & 1) && int((slot_ctx >> (2 * slot)) & 3) == ctx) return slot;
+  }
+  return -1;
+}
+
+// A PRODUCT THAT ENDS ONE ROW EARLY
+
+// One flip of a slot's row count while a 2,048-bit MODEXP runs. The product
+// ends after row 31 and its result is the right value times 2^64 mod N, which
+// passes the residue and range checks. The length check must catch it, and the
+// job must complete OK with RETRIED.
+unsigned test_row_count(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+
+  const unsigned s = unsigned(c.get("s", 32));
+  const int base_point = int(c.get("point", P_PUSHED_ROWS));
+  const uint64_t trigger = uint64_t(c.get("value", 30));
+  const uint64_t mask = uint64_t(c.get("mask", 1));
+  const uint64_t delay = uint64_t(c.get("delay", 20000));
+  const uint32_t tag = 0x00c0ffee;
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 5)), unsigned(c.get("xbits", 64)));
+  int id = bench.add_job(0, build(bench, placer, spec, tag), "row-count flip s=" + std::to_string(s));
+  expect_retried_ok(bench, id);
+  JobSpec after = modexp_spec(rng, s, spec.window, spec.x_bits);
+  int next = bench.add_job(0, build(bench, placer, after, tag + 1), "after the flip");
+
+  int target_ctx = -1, target_slot = -1;
+  uint64_t arm_from = ~0ull, flip_cycle = 0;
+  bool flipped = false;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) {
+      target_ctx = e.arg0;
+      arm_from = e.cycle + delay;
+    }
+  };
+  hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
+    if (flipped || target_ctx < 0 || bench.cycle() < arm_from) return -1;
+    target_slot = slot_of(target_ctx, slot_ctx, slot_free);
+    if (target_slot < 0) return -1;
+    return base_point == P_ALL_RESULT_ROWS ? base_point : base_point + target_slot;
+  };
+  const long probe = c.get("probe", 0);
+  uint64_t last_value = ~0ull;
+  long changes = 0;
+  uint64_t previous_rows = 0;
+  hub.poll = [&](int point, uint64_t value, uint64_t flags, uint64_t& low, uint64_t&) {
+    // An element that has just begun row `value` of the product gets its
+    // result-row flag set, so the product ends after that row.
+    if (point == P_ALL_RESULT_ROWS) {
+      for (unsigned pe = 0; pe < kNumPe && !flipped; pe++) {
+        uint64_t row = (value >> (8 * pe)) & 0x7f, before = (previous_rows >> (8 * pe)) & 0x7f;
+        if (row == trigger && before != trigger && !((flags >> pe) & 1)) {
+          low = 1ull << pe;
+          flipped = true;
+          flip_cycle = bench.cycle();
+        }
+      }
+      previous_rows = value;
+      return;
+    }
+    // probe=N prints the first N values the point takes, to place the fault
+    if (probe && value != last_value && changes++ < probe)
+      printf("    cycle %llu value %llu\n", (unsigned long long)bench.cycle(), (unsigned long long)value);
+    last_value = value;
+    if (probe || value != trigger) return;
+    low = mask;
+    flipped = true;
+    flip_cycle = bench.cycle();
+  };
+
+  Counters before = read_counters(bench);
+  bool ran = bench.run_jobs(allowance(bench));
+  report_job(bench.jobs()[id]);
+  report_job(bench.jobs()[next]);
+  if (!flipped) {
+    bench.fail("the row count of the job's slot never held " + std::to_string(trigger));
+    return finish(bench, false);
+  }
+  printf("    point %d slot %d: flip at value %s, cycle %llu\n", base_point, target_slot,
+         std::to_string(trigger).c_str(), (unsigned long long)flip_cycle);
+
+  std::vector<Event> found = detections(target_ctx, flip_cycle);
+  for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
+  const bool want_length = c.text("want", "length") == "length";
+  if (found.empty()) bench.fail("no array detection after the row-count flip");
+  else if (want_length && found[0].arg1 != DET_LENGTH)
+    bench.fail(std::string("first detection after the row-count flip is ") + det_name(found[0].arg1) + ", not LENGTH");
+  check_result_memory(bench, id);
+
+  // The interface gives no counter of its own to a length detection, so any
+  // one detection count is taken, and exactly one.
+  Counters counted = read_counters(bench);
+  printf("    counters %s\n", counter_text(counted).c_str());
+  unsigned rose = 0;
+  const uint32_t detection_counters[] = {R_CNT_RESIDUE, R_CNT_RANGE, R_CNT_VERIFY, R_CNT_ECC_UNC, uint32_t(R_CNT_WDOG)};
+  for (uint32_t addr : detection_counters) {
+    uint32_t delta = counted.get(addr) - before.get(addr);
+    rose += delta;
+    if (delta) accept_counts(bench, addr, delta);
+  }
+  if (rose != 1) bench.fail("detection counters rose by " + std::to_string(rose) + " for one failed attempt");
+  print_events(c);
+  return finish(bench, ran);
+}
+
+// A LOST ROW
+
+// The valid flag of every beat of one row of the target's slot is cleared on
+// its way into a processing element (or the wrap FIFO's row is cut short), so
+// that row never finishes. The watchdog must expire, the slot must be flushed
+// and freed in its bound, the job must be retried to OK, and a second ring must
+// keep running. The fault is injected into two jobs in a row.
+unsigned test_lost_row(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 2, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+
+  const unsigned s = unsigned(c.get("s", 8));
+  const unsigned w = unsigned(c.get("w", 3));
+  const unsigned x_bits = unsigned(c.get("xbits", 64));
+  const std::string where = c.text("at", "pe");
+  const int pe = int(c.get("pe", 1));
+  const unsigned faults = unsigned(c.get("faults", 2));
+  const uint64_t delay = uint64_t(c.get("delay", 3000));
+  const unsigned length = s + 1;
+  const uint64_t free_bound = 4 * length + 2 * kNumPe + 300;
+
+  // targets on ring 0, long background jobs on ring 1
+  std::vector<int> targets;
+  std::vector<uint32_t> tags;
+  for (unsigned i = 0; i < faults; i++) {
+    JobSpec spec = modexp_spec(rng, s, w, x_bits);
+    tags.push_back(0x10000 + i);
+    targets.push_back(bench.add_job(0, build(bench, placer, spec, tags.back()), "lost row #" + std::to_string(i)));
+    expect_retried_ok(bench, targets.back());
+    bench.expect_fault(R_CNT_WDOG);
+  }
+  for (unsigned i = 0; i < 2 * faults + 1; i++) {
+    JobSpec spec = modexp_spec(rng, 16, 4, 1024);
+    bench.add_job(1, build(bench, placer, spec, 0x20000 + i), "background #" + std::to_string(i));
+  }
+
+  // the fault in flight
+  struct Fault {
+    int ctx = -1, slot = -1;
+    uint64_t arm_from = ~0ull, first = 0, flush = 0, freed = 0;
+    unsigned cleared = 0;
+    bool done = false;
+  };
+  std::vector<Fault> fault(faults);
+  int current = -1;
+  unsigned last_free = 3;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB) {
+      for (unsigned i = 0; i < faults; i++) {
+        if (uint32_t(e.arg1) == tags[i] && fault[i].ctx < 0) {
+          fault[i].ctx = e.arg0;
+          fault[i].arm_from = e.cycle + delay;
+          current = int(i);
+        }
+      }
+    }
+    if (e.kind == EV_FLUSH && current >= 0 && e.arg1 == fault[current].ctx && fault[current].cleared &&
+        !fault[current].flush)
+      fault[current].flush = e.cycle;
+  };
+  hub.arm = [&](unsigned slot_ctx, unsigned slot_free) -> int {
+    // slot_free rising after the flush
+    if (current >= 0) {
+      Fault& f = fault[current];
+      if (f.flush && !f.freed && f.slot >= 0 && ((slot_free >> f.slot) & 1) && !((last_free >> f.slot) & 1))
+        f.freed = bench.cycle();
+    }
+    last_free = slot_free;
+    if (current < 0) return -1;
+    Fault& f = fault[current];
+    if (f.done || bench.cycle() < f.arm_from) return -1;
+    if (f.slot < 0) f.slot = slot_of(f.ctx, slot_ctx, slot_free);
+    if (f.slot < 0) return -1;
+    if (where == "wrap") return P_WRAP_RUN;
+    return P_PE_META + pe;
+  };
+  hub.poll = [&](int point, uint64_t value, uint64_t, uint64_t& low, uint64_t&) {
+    Fault& f = fault[current];
+    if (point == P_WRAP_RUN) {
+      // a wrap FIFO row of the whole array is dropped once it has started
+      if (!(value & 1)) return;
+      low = 1;
+      f.first = bench.cycle();
+      f.cleared = 1;
+      f.done = true;
+      return;
+    }
+    // beat flags: bit 0 valid, bit 1 slot
+    bool valid = value & 1, mine = ((value >> 1) & 1) == unsigned(f.slot);
+    if (!f.cleared && !(valid && mine)) return;
+    if (valid && mine) {
+      if (!f.cleared) f.first = bench.cycle();
+      low = 1;
+      f.cleared++;
+    }
+    if (f.cleared >= length || bench.cycle() > f.first + 4 * length) f.done = true;
+  };
+
+  bool ran = bench.run_jobs(allowance(bench) + faults * 200000);
+  for (unsigned i = 0; i < faults; i++) {
+    const Fault& f = fault[i];
+    report_job(bench.jobs()[targets[i]]);
+    if (!f.cleared) {
+      bench.fail("fault " + std::to_string(i) + " was never injected");
+      continue;
+    }
+    printf("    fault %u: %s, %u beat flags cleared from cycle %llu, flush at %llu, slot_free at %llu\n", i,
+           where == "wrap" ? "wrap FIFO row cut" : ("element " + std::to_string(pe)).c_str(), f.cleared,
+           (unsigned long long)f.first, (unsigned long long)f.flush, (unsigned long long)f.freed);
+    if (!f.flush) bench.fail("fault " + std::to_string(i) + ": the target's slot was never flushed");
+    else if (!f.freed || f.freed > f.flush + free_bound)
+      bench.fail("fault " + std::to_string(i) + ": slot_free not back within " + std::to_string(free_bound) +
+                 " cycles of the flush");
+    check_result_memory(bench, targets[i]);
+  }
+  Counters counted = read_counters(bench);
+  printf("    counters %s\n", counter_text(counted).c_str());
+
+  // every released context is scrubbed once the engine is idle
+  bench.ticks(kScrubMax + 64);
+  if (dump_store(bench)) {
+    for (unsigned ctx = 0; ctx < 4; ctx++) {
+      std::string first;
+      unsigned dirty = nonzero_words(ctx, &first);
+      if (dirty) bench.fail("context " + std::to_string(ctx) + " has " + std::to_string(dirty) + " nonzero words when idle, " + first);
+    }
+  }
+
+  // both slots serve new work
+  for (unsigned ring = 0; ring < 2; ring++) {
+    JobSpec spec = modexp_spec(rng, s, w, x_bits);
+    bench.add_job(ring, build(bench, placer, spec, 0x30000 + ring), "after the faults, ring " + std::to_string(ring));
+  }
+  bool ran_after = bench.run_jobs(allowance(bench));
+  print_events(c);
+  return finish(bench, ran && ran_after);
+}
+
+// STORE SCRUB AFTER A BLOCK RESET
+
+// Four rings run when rst_n is asserted. After reset every word of every
+// context must hold zero with a valid code before the first descriptor read,
+// STATUS.INIT_DONE must read 0 until the scrub has ended, and no descriptor
+// may be read before it reads 1.
+unsigned test_reset_scrub(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 4, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 16));
+
+  std::array<unsigned, 4> loads{};
+  bool after_reset = false, ar_seen = false;
+  uint64_t ar_cycle = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_LOAD && !after_reset) loads[e.arg0 & 3]++;
+    if (e.kind == EV_AR && after_reset && !ar_seen) {
+      ar_seen = true;
+      ar_cycle = e.cycle;
+      request_dump();
+    }
+  };
+
+  for (unsigned i = 0; i < 2; i++) {
+    for (unsigned ring = 0; ring < 4; ring++) {
+      JobSpec spec = modexp_spec(rng, s, 1 + (ring + i) % 5, 64 * s);
+      bench.add_job(ring, build(bench, placer, spec, 0x100 * ring + i), "before reset ring " + std::to_string(ring));
+    }
+  }
+
+  // reset once every context holds a job's operands
+  auto loaded = [&] {
+    for (unsigned count : loads) {
+      if (count < 3) return false;
+    }
+    return true;
+  };
+  bench.run_until(loaded, 400000);
+  if (!loaded()) bench.fail("four contexts never held loaded operands before the reset");
+  bench.run_until([] { return false; }, 500 + bench.rng()() % 2000);
+  if (dump_store(bench)) {
+    std::string text = "    before reset, nonzero words per context:";
+    for (unsigned ctx = 0; ctx < 4; ctx++) {
+      unsigned dirty = nonzero_words(ctx, nullptr);
+      text += " " + std::to_string(dirty);
+      if (!dirty) bench.fail("context " + std::to_string(ctx) + " holds nothing to scrub at the reset");
+    }
+    printf("%s\n", text.c_str());
+  }
+  printf("    reset at cycle %llu\n", (unsigned long long)bench.cycle());
+  after_reset = true;
+  bench.reset(4 + unsigned(rng() % 8));
+  const uint64_t reset_end = bench.cycle();
+
+  // INIT_DONE from the first cycle after reset
+  uint64_t last_zero = 0, first_one = 0;
+  bool order_broken = false;
+  auto sample = [&] {
+    uint32_t status = bench.reg_read(R_STATUS);
+    uint64_t at = bench.last_read_accept();
+    if (status & 2) {
+      if (!first_one) first_one = at;
+    } else {
+      last_zero = at;
+      if (first_one) order_broken = true;
+    }
+  };
+  sample();
+  if (first_one) bench.fail("STATUS.INIT_DONE reads 1 in the first read after reset, at cycle " + std::to_string(first_one));
+
+  // rings set up and filled at once, so a fetch is possible from the first cycle
+  setup_rings(bench, 4, 0);
+  bench.enable(true);
+  std::vector<int> after;
+  for (unsigned ring = 0; ring < 4; ring++) {
+    JobSpec spec = modexp_spec(rng, s, 3, 128);
+    after.push_back(bench.add_job(ring, build(bench, placer, spec, 0x1000 + ring), "after reset ring " + std::to_string(ring)));
+  }
+  while (!bench.stuck() && bench.cycle() < reset_end + kScrubMax + 2000 && !(first_one && bench.cycle() > first_one + 200)) {
+    bench.service();
+    sample();
+  }
+  if (!first_one) bench.fail("STATUS.INIT_DONE still 0 " + std::to_string(kScrubMax + 2000) + " cycles after reset");
+  else printf("    INIT_DONE first read 1 at %llu cycles after reset\n", (unsigned long long)(first_one - reset_end));
+  if (order_broken) bench.fail("STATUS.INIT_DONE fell back to 0 after reading 1");
+
+  bool ran = bench.run_jobs(allowance(bench));
+  uint64_t first_fetch = ~0ull;
+  for (int id : after) {
+    if (bench.jobs()[id].fetched) first_fetch = std::min(first_fetch, bench.jobs()[id].fetch_cycle);
+  }
+  if (first_fetch == ~0ull) bench.fail("no descriptor fetched after reset");
+  else {
+    printf("    first descriptor AR at %llu cycles after reset, last INIT_DONE 0 read at %llu\n",
+           (unsigned long long)(first_fetch - reset_end), (unsigned long long)(last_zero - reset_end));
+    if (first_fetch <= last_zero)
+      bench.fail("descriptor read at cycle " + std::to_string(first_fetch) + " while INIT_DONE read 0 at " +
+                 std::to_string(last_zero));
+  }
+  if (!ar_seen) bench.fail("no AR after reset, so the store was never inspected");
+  else if (hub.dump_cycle < ar_cycle || dump_pending()) bench.fail("store dump at the first AR never ran");
+  else {
+    for (unsigned ctx = 0; ctx < 4; ctx++) {
+      std::string first;
+      unsigned dirty = nonzero_words(ctx, &first);
+      if (dirty)
+        bench.fail("context " + std::to_string(ctx) + " has " + std::to_string(dirty) +
+                   " nonzero words at the first descriptor read after reset, " + first);
+    }
+  }
+  print_events(c);
+  return finish(bench, ran);
+}
+
+// GRANT WAIT OF A LOW-CLASS JOB IN FLIGHT
+
+// Three high-class rings stay full of long MODEXP jobs while one low-class job
+// runs. It must complete OK with no watchdog expiry, within its own watchdog
+// bound plus the bounds of three other chains.
+unsigned test_grant_wait(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 4, 0x7);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 32));
+  const unsigned x_bits = unsigned(c.get("xbits", 128));
+  const long high_jobs = c.get("high", 3);
+  const uint32_t allow = bench.reg_read(R_WD_ALLOW);
+
+  uint64_t high_bound = 0;
+  std::vector<int> high;
+  for (long i = 0; i < high_jobs; i++) {
+    for (unsigned ring = 0; ring < 3; ring++) {
+      JobSpec spec = modexp_spec(rng, s, 5, x_bits);
+      int id = bench.add_job(ring, build(bench, placer, spec, 0x100 * ring + unsigned(i)),
+                             "high ring " + std::to_string(ring) + " #" + std::to_string(i));
+      high.push_back(id);
+      high_bound = std::max(high_bound, watchdog_bound(bench.jobs()[id].desc));
+    }
+  }
+  JobSpec spec = modexp_spec(rng, s, 5, x_bits);
+  int low = bench.add_job(3, build(bench, placer, spec, 0x300), "low ring 3");
+
+  // rings filled before the engine starts
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.ticks(200);
+  bench.enable(true);
+  bool ran = bench.run_jobs(allowance(bench));
+
+  const Job& job = bench.jobs()[low];
+  report_job(job);
+  // bursts are few and each adds WD_ALLOW to a bound
+  const uint64_t burst_share = 64ull * allow;
+  const uint64_t limit = watchdog_bound(job.desc) + 3 * high_bound + 4 * burst_share;
+  if (job.completed) {
+    printf("    low-class CYCLES %u, limit %llu (own bound %llu, three high-class bounds of %llu)\n", job.record.cycles,
+           (unsigned long long)limit, (unsigned long long)watchdog_bound(job.desc), (unsigned long long)high_bound);
+    if (job.record.cycles > limit) bench.fail("low-class job took longer than its grant-wait limit");
+    // every high ring still had work when the low-class job ended
+    for (unsigned ring = 0; ring < 3; ring++) {
+      uint64_t last = 0;
+      for (int id : high) {
+        if (bench.jobs()[id].ring == ring && bench.jobs()[id].completed) last = std::max(last, bench.jobs()[id].cpl_aw_cycle);
+      }
+      if (last < job.cpl_aw_cycle)
+        bench.fail("high ring " + std::to_string(ring) + " ran dry before the low-class job completed, so the case did not load the array");
+    }
+  }
+  Counters counted = read_counters(bench);
+  printf("    counters %s\n", counter_text(counted).c_str());
+  print_events(c);
+  return finish(bench, ran);
+}
+
+// WINDOW-INDEPENDENT TIMING UNDER CONTENTION
+
+// A MODEXP job runs beside a fixed background job on another ring, three
+// times, with the measured exponent 1, all ones and random. Every run starts
+// from the same reset state, so both jobs' CYCLES must be equal across runs.
+unsigned test_timing_contention(const Case& c) {
+  const unsigned s = unsigned(c.get("s", 64));
+  const unsigned w = unsigned(c.get("w", 5));
+  const unsigned x_bits = unsigned(c.get("xbits", 64));
+  std::mt19937_64 operands(c.seed() ^ 0x5eedull);
+  JobSpec measured = modexp_spec(operands, s, w, x_bits);
+  JobSpec background = modexp_spec(operands, s, w, x_bits);
+  const BigNum random_x = BigNum::random_bits(x_bits, operands);
+  const char* names[] = {"exponent 1", "all ones", "random"};
+
+  unsigned errors = 0;
+  std::vector<uint32_t> measured_cycles, background_cycles;
+  for (unsigned run = 0; run < 3; run++) {
+    BenchOptions o = options(c);
+    o.bp = Backpressure();
+    Bench bench(o);
+    HubScope scope(bench);
+    bench.reset(8);
+    setup_rings(bench, 2, 0);
+    Placer placer(bench);
+    measured.x = run == 0 ? BigNum(1) : run == 1 ? all_ones(x_bits) : random_x;
+    int m = bench.add_job(0, build(bench, placer, measured, 0x500 + run), std::string("measured, ") + names[run]);
+    int b = bench.add_job(1, build(bench, placer, background, 0x600 + run), "background");
+    bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+    bench.ticks(100);
+    bench.enable(true);
+    bool ran = bench.run_jobs(allowance(bench));
+    const Job& mj = bench.jobs()[m];
+    const Job& bj = bench.jobs()[b];
+    printf("    run %u (%s): measured CYCLES %u, background CYCLES %u\n", run, names[run], mj.record.cycles,
+           bj.record.cycles);
+    if (mj.completed && bj.completed) {
+      measured_cycles.push_back(mj.record.cycles);
+      background_cycles.push_back(bj.record.cycles);
+    }
+    errors += finish(bench, ran);
+  }
+  if (measured_cycles.size() != 3) {
+    printf("    ERROR: not every run completed both jobs\n");
+    return errors + 1;
+  }
+  for (unsigned run = 1; run < 3; run++) {
+    if (measured_cycles[run] != measured_cycles[0]) {
+      printf("    ERROR: measured job with %s took %u cycles, with %s %u\n", names[run], measured_cycles[run], names[0],
+             measured_cycles[0]);
+      errors++;
+    }
+    if (background_cycles[run] != background_cycles[0]) {
+      printf("    ERROR: background job beside %s took %u cycles, beside %s %u\n", names[run], background_cycles[run],
+             names[0], background_cycles[0]);
+      errors++;
+    }
+  }
+  return errors;
+}
+
+// STORE ERRORS WHILE OTHER RINGS RUN
+
+// One or two bits of one stored exponent word of the target's context are
+// flipped in the macro model once its operands are loaded, while three other
+// rings run. A single flip is corrected and counted, and the job completes OK.
+// A double flip stays in the store, so both attempts fail and the job
+// completes with FAULT_ECC and RETRIED.
+unsigned test_store_ecc(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 4, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 8));
+  const unsigned bits = unsigned(c.get("bits", 2));
+  const unsigned target_ring = unsigned(c.get("ring", 2));
+  const unsigned word = unsigned(c.get("word", 0));
+  const uint32_t tag = 0xecc0;
+
+  int target = -1;
+  for (unsigned ring = 0; ring < 4; ring++) {
+    for (unsigned i = 0; i < 2; i++) {
+      JobSpec spec = modexp_spec(rng, s, 1 + (ring + i) % 5, 64 * s);
+      bool is_target = ring == target_ring && i == 0;
+      int id = bench.add_job(ring, build(bench, placer, spec, is_target ? tag : 0x100 * ring + i),
+                             is_target ? "target" : "ring " + std::to_string(ring) + " #" + std::to_string(i));
+      if (is_target) target = id;
+    }
+  }
+  if (bits >= 2) {
+    bench.jobs()[target].forced_status = ST_FAULT_ECC;
+    bench.jobs()[target].expected_flags = 1;
+    bench.expect_fault(R_CNT_RETRY);
+  }
+
+  int ctx = -1;
+  unsigned loads = 0;
+  uint64_t flip_cycle = 0;
+  const uint64_t mask = bits >= 2 ? 0x3 : 0x1;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) ctx = e.arg0;
+    if (e.kind == EV_LOAD && e.arg0 == ctx && ctx >= 0 && !flip_cycle) {
+      if (++loads == load_count(bench.jobs()[target].desc)) {
+        flip_store_word(unsigned(ctx), 0, kRegionExp + word, mask, 0);
+        flip_cycle = e.cycle;
+      }
+    }
+  };
+
+  bool ran = bench.run_jobs(allowance(bench));
+  report_job(bench.jobs()[target]);
+  if (!flip_cycle || !hub.flips_applied) {
+    bench.fail("the store flip was never applied");
+    return finish(bench, false);
+  }
+  unsigned ded = 0, other_ded = 0;
+  for (const Event& e : hub.events) {
+    if (e.kind == EV_DED && e.cycle >= flip_cycle) (e.arg0 == ctx ? ded : other_ded)++;
+  }
+  printf("    %u bit(s) flipped in context %d exponent word %u at cycle %llu, %u double-error reads of it\n", bits, ctx,
+         word, (unsigned long long)flip_cycle, ded);
+  if (other_ded) bench.fail("double-bit error reported for another context");
+  check_result_memory(bench, target);
+
+  Counters counted = read_counters(bench);
+  printf("    counters %s\n", counter_text(counted).c_str());
+  if (bits >= 2) {
+    if (!ded) bench.fail("no double-bit error reported for the flipped word");
+    if (!counted.get(R_CNT_ECC_UNC)) bench.fail("CNT_ECC_UNC is 0 after a double-bit error");
+    if (counted.get(R_CNT_ECC_COR)) bench.fail("CNT_ECC_COR counts a double-bit error");
+    accept_counts(bench, R_CNT_ECC_UNC, counted.get(R_CNT_ECC_UNC));
+  } else {
+    if (ded) bench.fail("a single flipped bit was reported as a double-bit error");
+    if (!counted.get(R_CNT_ECC_COR)) bench.fail("CNT_ECC_COR is 0 after a single-bit error was read");
+    if (counted.get(R_CNT_ECC_UNC)) bench.fail("CNT_ECC_UNC counts a single-bit error");
+    accept_counts(bench, R_CNT_ECC_COR, counted.get(R_CNT_ECC_COR));
+  }
+  // Whether a corrected error sets INT_STATUS.FAULT is not specified.
+  clear_fault_bit(bench);
+  print_events(c);
+  return finish(bench, ran);
+}
+
+// RESIDUE CHECK
+
+// One bit of a processing element's a*b accumulator is flipped for one cycle
+// during a MODEXP. The residue check must catch it, no wrong result may be
+// written, and the job must complete OK with RETRIED.
+unsigned test_residue(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 16));
+  const int pe = int(c.get("pe", 1));
+  const unsigned bit = unsigned(c.get("bit", 5));
+  const uint64_t delay = uint64_t(c.get("delay", 5000));
+  const int point = c.text("reg", "ab_sum") == "word" ? P_PE_WORD + pe : P_PE_AB_SUM + pe;
+  const uint32_t tag = 0x7e51;
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
+  int id = bench.add_job(0, build(bench, placer, spec, tag), "accumulator flip");
+  expect_retried_ok(bench, id);
+  bench.expect_fault(R_CNT_RESIDUE);
+  JobSpec after = modexp_spec(rng, s, spec.window, spec.x_bits);
+  bench.add_job(0, build(bench, placer, after, tag + 1), "after the flip");
+
+  int ctx = -1;
+  uint64_t arm_from = ~0ull, flip_cycle = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) {
+      ctx = e.arg0;
+      arm_from = e.cycle + delay;
+    }
+  };
+  hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
+    if (flip_cycle || ctx < 0 || bench.cycle() < arm_from || slot_of(ctx, slot_ctx, slot_free) < 0) return -1;
+    return point;
+  };
+  hub.poll = [&](int, uint64_t low_value, uint64_t high_value, uint64_t& low, uint64_t& high) {
+    // only while the element holds a live sum
+    if (!low_value && !high_value) return;
+    if (bit < 64) low = 1ull << bit;
+    else high = 1ull << (bit - 64);
+    flip_cycle = bench.cycle();
+  };
+
+  bool ran = bench.run_jobs(allowance(bench));
+  report_job(bench.jobs()[id]);
+  if (!flip_cycle) {
+    bench.fail("the accumulator flip was never applied");
+    return finish(bench, false);
+  }
+  std::vector<Event> found = detections(ctx, flip_cycle);
+  printf("    bit %u of element %d flipped at cycle %llu\n", bit, pe, (unsigned long long)flip_cycle);
+  for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
+  if (found.empty()) bench.fail("no array detection after the accumulator flip");
+  else if (found[0].arg1 != DET_RESIDUE)
+    bench.fail(std::string("first detection after the accumulator flip is ") + det_name(found[0].arg1) + ", not RESIDUE");
+  check_result_memory(bench, id);
+  Counters counted = read_counters(bench);
+  printf("    counters %s\n", counter_text(counted).c_str());
+  print_events(c);
+  return finish(bench, ran);
+}
+
+}  // namespace
+
+void register_fault_tests() {
+  test_registry()["fault_row_count"] = test_row_count;
+  test_registry()["fault_lost_row"] = test_lost_row;
+  test_registry()["fault_reset_scrub"] = test_reset_scrub;
+  test_registry()["fault_grant_wait"] = test_grant_wait;
+  test_registry()["fault_timing"] = test_timing_contention;
+  test_registry()["fault_store_ecc"] = test_store_ecc;
+  test_registry()["fault_residue"] = test_residue;
+}
