@@ -147,6 +147,10 @@ Injection points
      - all eight ``result_row_reg`` at once
      - 8
      - ``fault_last_row``
+   * - 24, 25
+     - ``g_slot[i].u_slot.u_check.rows_reg[0]`` and ``[1]`` (length-check row counters)
+     - 7
+     - ``fault_length_check``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -173,6 +177,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_last_row``
      - result-row flag set on the element that begins row 31 of a product
      - as above
+   * - ``fault_length_check``
+     - the length check's own row counter flipped from 16 to 17 in a healthy product
+     - a LENGTH detection first, then as above
    * - ``fault_lost_row_pe``, ``fault_lost_row_wrap``
      - valid flag of every beat of one row of the job's slot cleared in element 1, or the wrap FIFO's row in progress dropped, twice in a row, with a second ring busy
      - CNT_WDOG, a flush of the slot, ``slot_free`` back within 4 L + 2 ``NUM_PE`` + 300 cycles, OK with RETRIED, the second ring's jobs, every context zero when idle, both slots serving new jobs
@@ -193,7 +200,10 @@ RETRIED, and CNT_RETRY counts it.
      - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring
 
 The interface note gives no status code or counter to a length detection, so
-``fault_row_count`` accepts any one detection counter and prints which one rose.
+the row-count cases accept any one detection counter and print which one rose.
+The row-count and result-row flips are caught by the residue check in the
+product that they cut short, which outranks the length check, so the length
+check is exercised by ``fault_length_check`` alone.
 Whether a corrected error sets INT_STATUS.FAULT is not specified either, so
 ``fault_ecc_single`` does not check that bit.
 

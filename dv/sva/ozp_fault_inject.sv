@@ -39,6 +39,7 @@ module ozp_fault_inject #(
   //  2, 3   g_slot[i].u_slot.u_issue.rd_rows_reg                7    rows read for issue
   //  4, 5   g_slot[i].u_slot.u_issue.own_left_reg               7    rows left on the owning element
   //  6      u_wrap.run_active_reg                               1    wrap FIFO row in progress
+  //         (polled with u_wrap.run_slot_reg, its slot, in the high word)
   //  7      u_wrap.run_left_reg                                 7    beats left of that row
   //  8, 9   g_pe[i].u_pe.meta_reg[1]                            6    first-stage beat flags, bit 0 valid
   //  10, 11 g_pe[i].u_pe.ab_sum_reg                             128  a*b carry-save sum
@@ -48,7 +49,9 @@ module ozp_fault_inject #(
   //         (polled with g_pe[i].u_pe.row1_reg, the row index of stage 1, in the high word)
   //  23     all eight result_row_reg at once: row1_reg of element i in byte i of
   //         the low word, the flags in the high word, mask bit i flips element i
-  localparam NUM_POINT = 24;
+  //  24, 25 g_slot[i].u_slot.u_check.rows_reg[0] and [1]       7    length-check row counters,
+  //         [0] in the low word and [1] in the high word, each with its own mask
+  localparam NUM_POINT = 26;
   localparam ALL_RESULT_ROWS = 23;
 
   import "DPI-C" function int ozp_fault_armed(
@@ -148,7 +151,10 @@ module ozp_fault_inject #(
         3: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg);
         4: value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg);
         5: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg);
-        6: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_active_reg);
+        6: begin
+          value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_active_reg);
+          value_hi = longint'(ozp_pka.u_mont_array.u_wrap.run_slot_reg);
+        end
         7: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_left_reg);
         8: value_lo = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1]);
         9: value_lo = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1]);
@@ -194,6 +200,14 @@ module ozp_fault_inject #(
         22: begin
           value_lo = longint'(ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg);
           value_hi = longint'(ozp_pka.u_mont_array.g_pe[7].u_pe.row1_reg);
+        end
+        24: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[0]);
+          value_hi = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[1]);
+        end
+        25: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[0]);
+          value_hi = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1]);
         end
         ALL_RESULT_ROWS: begin
           value_lo[0+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[0].u_pe.row1_reg};
@@ -337,6 +351,22 @@ module ozp_fault_inject #(
           end
           default: ;
         endcase
+        if (point == 24 && mask_lo != 0) begin
+          force ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[0] = ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[0] ^ mask_lo[`OZP_LEN_W-1:0];
+          release ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[0];
+        end
+        if (point == 24 && mask_hi != 0) begin
+          force ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[1] = ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[1] ^ mask_hi[`OZP_LEN_W-1:0];
+          release ozp_pka.u_mont_array.g_slot[0].u_slot.u_check.rows_reg[1];
+        end
+        if (point == 25 && mask_lo != 0) begin
+          force ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[0] = ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[0] ^ mask_lo[`OZP_LEN_W-1:0];
+          release ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[0];
+        end
+        if (point == 25 && mask_hi != 0) begin
+          force ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1] = ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1] ^ mask_hi[`OZP_LEN_W-1:0];
+          release ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1];
+        end
         if (point == ALL_RESULT_ROWS && mask_lo[0]) begin
           force ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg =
               ~ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;

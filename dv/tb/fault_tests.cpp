@@ -57,6 +57,7 @@ enum Point : int {
   P_WRAP_CUT = 14,
   P_RESULT_ROW = 15,
   P_ALL_RESULT_ROWS = 23,
+  P_CHECK_ROWS = 24,
 };
 
 enum EventKind : int {
@@ -375,6 +376,16 @@ unsigned finish(Bench& bench, bool ran) {
   return bench.error_count();
 }
 
+// Runs until one job completes, within two attempts of its watchdog bound with
+// a generous burst allowance, so a hung job ends the case early.
+bool run_target(Bench& bench, int id) {
+  const uint64_t limit = 2 * (watchdog_bound(bench.jobs()[id].desc) + 64ull * 256) + 50000;
+  bench.run_until([&] { return bench.jobs()[id].completed; }, limit);
+  if (bench.jobs()[id].completed) return true;
+  bench.fail(bench.jobs()[id].label + ": still open " + std::to_string(limit) + " cycles after the start");
+  return false;
+}
+
 // A failed job leaves its result bytes as they were. An OK job leaves the
 // model's result, which the bench has already compared byte by byte.
 void check_result_memory(Bench& bench, int id) {
@@ -494,8 +505,23 @@ unsigned test_row_count(const Case& c) {
   const long probe = c.get("probe", 0);
   uint64_t last_value = ~0ull;
   long changes = 0;
-  uint64_t previous_rows = 0;
-  hub.poll = [&](int point, uint64_t value, uint64_t flags, uint64_t& low, uint64_t&) {
+  uint64_t previous_rows = 0, previous_check[2] = {0, 0};
+  hub.poll = [&](int point, uint64_t value, uint64_t flags, uint64_t& low, uint64_t& high) {
+    // The length check's own counter of either parity is flipped as it
+    // reaches the trigger, so a healthy product fails its length check.
+    if (point == P_CHECK_ROWS || point == P_CHECK_ROWS + 1) {
+      const uint64_t counts[2] = {value, flags};
+      for (unsigned parity = 0; parity < 2 && !flipped; parity++) {
+        if (counts[parity] == trigger && previous_check[parity] != trigger) {
+          (parity ? high : low) = mask;
+          flipped = true;
+          flip_cycle = bench.cycle();
+        }
+      }
+      previous_check[0] = value;
+      previous_check[1] = flags;
+      return;
+    }
     // An element that has just begun row `value` of the product gets its
     // result-row flag set, so the product ends after that row.
     if (point == P_ALL_RESULT_ROWS) {
@@ -521,7 +547,7 @@ unsigned test_row_count(const Case& c) {
   };
 
   Counters before = read_counters(bench);
-  bool ran = bench.run_jobs(allowance(bench));
+  bool ran = run_target(bench, id) && bench.run_jobs(allowance(bench));
   report_job(bench.jobs()[id]);
   report_job(bench.jobs()[next]);
   if (!flipped) {
@@ -589,10 +615,9 @@ unsigned test_lost_row(const Case& c) {
     tags.push_back(0x10000 + i);
     targets.push_back(bench.add_job(0, build(bench, placer, spec, tags.back()), "lost row #" + std::to_string(i)));
     expect_retried_ok(bench, targets.back());
-    bench.expect_fault(R_CNT_WDOG);
   }
-  for (unsigned i = 0; i < 2 * faults + 1; i++) {
-    JobSpec spec = modexp_spec(rng, 16, 4, 1024);
+  for (unsigned i = 0; i < 4 * faults + 1; i++) {
+    JobSpec spec = modexp_spec(rng, 16, 4, 256);
     bench.add_job(1, build(bench, placer, spec, 0x20000 + i), "background #" + std::to_string(i));
   }
 
@@ -636,11 +661,11 @@ unsigned test_lost_row(const Case& c) {
     if (where == "wrap") return P_WRAP_RUN;
     return P_PE_META + pe;
   };
-  hub.poll = [&](int point, uint64_t value, uint64_t, uint64_t& low, uint64_t&) {
+  hub.poll = [&](int point, uint64_t value, uint64_t value_high, uint64_t& low, uint64_t&) {
     Fault& f = fault[current];
     if (point == P_WRAP_RUN) {
-      // a wrap FIFO row of the whole array is dropped once it has started
-      if (!(value & 1)) return;
+      // a wrap FIFO row of the target's slot is dropped once it has started
+      if (!(value & 1) || value_high != uint64_t(f.slot)) return;
       low = 1;
       f.first = bench.cycle();
       f.cleared = 1;
@@ -658,7 +683,19 @@ unsigned test_lost_row(const Case& c) {
     if (f.cleared >= length || bench.cycle() > f.first + 4 * length) f.done = true;
   };
 
-  bool ran = bench.run_jobs(allowance(bench) + faults * 200000);
+  // A target that hangs ends the case early, before the background work.
+  uint64_t target_limit = 0;
+  for (int id : targets) target_limit += 2 * (watchdog_bound(bench.jobs()[id].desc) + 64ull * 256) + 50000;
+  auto targets_done = [&] {
+    for (int id : targets) {
+      if (!bench.jobs()[id].completed) return false;
+    }
+    return true;
+  };
+  bench.run_until(targets_done, target_limit);
+  bool ran = targets_done();
+  if (!ran) bench.fail("faulted jobs still open " + std::to_string(target_limit) + " cycles after the start");
+  else ran = bench.run_jobs(allowance(bench));
   for (unsigned i = 0; i < faults; i++) {
     const Fault& f = fault[i];
     report_job(bench.jobs()[targets[i]]);
@@ -675,8 +712,23 @@ unsigned test_lost_row(const Case& c) {
                  " cycles of the flush");
     check_result_memory(bench, targets[i]);
   }
+  // A row that never finishes must end in a watchdog expiry. A row cut short
+  // may instead trip a check of its product, which is as good.
   Counters counted = read_counters(bench);
   printf("    counters %s\n", counter_text(counted).c_str());
+  uint32_t failures = 0;
+  const uint32_t detection_counters[] = {R_CNT_RESIDUE, R_CNT_RANGE, uint32_t(R_CNT_WDOG)};
+  for (uint32_t addr : detection_counters) {
+    failures += counted.get(addr);
+    accept_counts(bench, addr, counted.get(addr));
+  }
+  if (failures < faults)
+    bench.fail(std::to_string(faults) + " lost rows gave " + std::to_string(failures) + " watchdog expiries and detections");
+
+  if (!ran) {
+    print_events(c);
+    return finish(bench, false);
+  }
 
   // every released context is scrubbed once the engine is idle
   bench.ticks(kScrubMax + 64);
@@ -1054,6 +1106,7 @@ unsigned test_residue(const Case& c) {
 
   int ctx = -1;
   uint64_t arm_from = ~0ull, flip_cycle = 0;
+  const long probe = c.get("probe", 0);
   hub.on_event = [&](const Event& e) {
     if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) {
       ctx = e.arg0;
@@ -1061,18 +1114,31 @@ unsigned test_residue(const Case& c) {
     }
   };
   hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
-    if (flip_cycle || ctx < 0 || bench.cycle() < arm_from || slot_of(ctx, slot_ctx, slot_free) < 0) return -1;
+    if ((flip_cycle && !probe) || ctx < 0 || bench.cycle() < arm_from || slot_of(ctx, slot_ctx, slot_free) < 0) return -1;
     return point;
   };
+  long probed = 0;
+  uint64_t previous_low = 0, previous_high = 0;
+  bool previous_valid = false;
   hub.poll = [&](int, uint64_t low_value, uint64_t high_value, uint64_t& low, uint64_t& high) {
-    // only while the element holds a live sum
-    if (!low_value && !high_value) return;
+    // probe=N prints the point's value in the N cycles from the flip on
+    if (probe && flip_cycle && probed++ < probe)
+      printf("    cycle %llu value %s %s\n", (unsigned long long)bench.cycle(), hex(high_value).c_str(), hex(low_value).c_str());
+    if (flip_cycle) return;
+    // Only a value that changed in the last cycle is live, because the stage
+    // recomputes the same sum while its element idles.
+    bool live = previous_valid && (low_value != previous_low || high_value != previous_high);
+    previous_low = low_value;
+    previous_high = high_value;
+    previous_valid = true;
+    if (!live) return;
     if (bit < 64) low = 1ull << bit;
     else high = 1ull << (bit - 64);
     flip_cycle = bench.cycle();
+    if (probe) printf("    cycle %llu value %s %s, flipped\n", (unsigned long long)flip_cycle, hex(high_value).c_str(), hex(low_value).c_str());
   };
 
-  bool ran = bench.run_jobs(allowance(bench));
+  bool ran = run_target(bench, id) && bench.run_jobs(allowance(bench));
   report_job(bench.jobs()[id]);
   if (!flip_cycle) {
     bench.fail("the accumulator flip was never applied");
