@@ -10,6 +10,7 @@
 #include "Vozp_pka__Dpi.h"
 #include "bench.h"
 #include "cases.h"
+#include "verilated.h"
 
 namespace {
 
@@ -490,10 +491,15 @@ unsigned test_row_count(const Case& c) {
   int target_ctx = -1, target_slot = -1;
   uint64_t arm_from = ~0ull, flip_cycle = 0;
   bool flipped = false;
+  bool asserts_held = false;
   hub.on_event = [&](const Event& e) {
     if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) {
       target_ctx = e.arg0;
       arm_from = e.cycle + delay;
+    }
+    if (e.kind == EV_DET && asserts_held) {
+      Verilated::lastContextp()->assertOn(true);
+      asserts_held = false;
     }
   };
   hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
@@ -516,6 +522,11 @@ unsigned test_row_count(const Case& c) {
           (parity ? high : low) = mask;
           flipped = true;
           flip_cycle = bench.cycle();
+          // A checker bound to ozp_mont_check models its decisions from its
+          // ports, so a flip inside it must make the two disagree. Assertions
+          // are held off from the flip until the detection is reported.
+          Verilated::lastContextp()->assertOn(false);
+          asserts_held = true;
         }
       }
       previous_check[0] = value;
@@ -548,6 +559,10 @@ unsigned test_row_count(const Case& c) {
 
   Counters before = read_counters(bench);
   bool ran = run_target(bench, id) && bench.run_jobs(allowance(bench));
+  if (asserts_held) {
+    Verilated::lastContextp()->assertOn(true);
+    bench.fail("assertions were still held off at the end, because no detection followed the flip");
+  }
   report_job(bench.jobs()[id]);
   report_job(bench.jobs()[next]);
   if (!flipped) {
