@@ -173,7 +173,7 @@ RETRIED, and CNT_RETRY counts it.
      - What is checked
    * - ``fault_row_count``
      - ``pushed_rows_reg`` of the job's slot flipped from 32 to 33 in a 2,048-bit MODEXP (w = 5)
-     - an array detection, one detection count, OK with RETRIED, the next job on the ring
+     - an array detection, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle
    * - ``fault_last_row``
      - result-row flag set on the element that begins row 31 of a product
      - as above
@@ -194,10 +194,10 @@ RETRIED, and CNT_RETRY counts it.
      - equal CYCLES for the measured job, and for the background job, across the three runs
    * - ``fault_ecc_double``, ``fault_ecc_single``
      - two bits, or one, of the lowest exponent word of the job's context flipped once its loads have ended, with three other rings running
-     - double: FAULT_ECC with RETRIED, a double-bit error reported for that context only, CNT_ECC_UNC, the other jobs OK. Single: OK, CNT_ECC_COR, no double-bit error
-   * - ``fault_residue``
-     - bit 5 of element 1's a·b sum flipped for one cycle during a MODEXP
-     - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring
+     - double: FAULT_ECC with RETRIED, a double-bit error reported for that context only, CNT_ECC_UNC, the other jobs OK. Single: OK, CNT_ECC_COR, no double-bit error. Both: every context zero when idle
+   * - ``fault_residue``, ``fault_residue_word``
+     - bit 70 of element 1's a·b sum, or bit 40 of its column output word, flipped for one cycle during a MODEXP, in a cycle in which the register took a new value
+     - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring, every context zero when idle
 
 The interface note gives no status code or counter to a length detection, so
 the row-count cases accept any one detection counter and print which one rose.

@@ -224,6 +224,19 @@ void flip_store_word(unsigned ctx, unsigned half, unsigned word, uint64_t low, u
   hub.flips[2 * ctx + half].push_back({word, low, high});
 }
 
+// Every context is released and scrubbed once the engine is idle, the
+// faulted job's context included.
+void check_idle_scrubbed(Bench& bench) {
+  bench.ticks(kScrubMax + 64);
+  if (!dump_store(bench)) return;
+  for (unsigned ctx = 0; ctx < 4; ctx++) {
+    std::string first;
+    unsigned dirty = nonzero_words(ctx, &first);
+    if (dirty)
+      bench.fail("context " + std::to_string(ctx) + " has " + std::to_string(dirty) + " nonzero words when idle, " + first);
+  }
+}
+
 // OPERANDS AND DESCRIPTORS
 
 // Places every string at the same offset of a new page, so that equal jobs
@@ -592,6 +605,7 @@ unsigned test_row_count(const Case& c) {
     if (delta) accept_counts(bench, addr, delta);
   }
   if (rose != 1) bench.fail("detection counters rose by " + std::to_string(rose) + " for one failed attempt");
+  if (ran) check_idle_scrubbed(bench);
   print_events(c);
   return finish(bench, ran);
 }
@@ -745,15 +759,7 @@ unsigned test_lost_row(const Case& c) {
     return finish(bench, false);
   }
 
-  // every released context is scrubbed once the engine is idle
-  bench.ticks(kScrubMax + 64);
-  if (dump_store(bench)) {
-    for (unsigned ctx = 0; ctx < 4; ctx++) {
-      std::string first;
-      unsigned dirty = nonzero_words(ctx, &first);
-      if (dirty) bench.fail("context " + std::to_string(ctx) + " has " + std::to_string(dirty) + " nonzero words when idle, " + first);
-    }
-  }
+  check_idle_scrubbed(bench);
 
   // both slots serve new work
   for (unsigned ring = 0; ring < 2; ring++) {
@@ -1088,6 +1094,7 @@ unsigned test_store_ecc(const Case& c) {
   }
   // Whether a corrected error sets INT_STATUS.FAULT is not specified.
   clear_fault_bit(bench);
+  if (ran) check_idle_scrubbed(bench);
   print_events(c);
   return finish(bench, ran);
 }
@@ -1168,6 +1175,7 @@ unsigned test_residue(const Case& c) {
   check_result_memory(bench, id);
   Counters counted = read_counters(bench);
   printf("    counters %s\n", counter_text(counted).c_str());
+  if (ran) check_idle_scrubbed(bench);
   print_events(c);
   return finish(bench, ran);
 }
