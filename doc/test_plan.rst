@@ -112,9 +112,9 @@ Injection points
      - 7
      - probes
    * - 4, 5
-     - ``g_slot[i].u_slot.u_issue.own_left_reg`` (rows left, L − 1 down to 0)
-     - 7
-     - probes
+     - ``g_pe[i].u_pe.high3_reg`` (high column sum, stage 3)
+     - 65
+     - ``fault_residue``
    * - 6
      - ``u_wrap.run_active_reg``
      - 1
@@ -128,9 +128,9 @@ Injection points
      - 6
      - ``fault_lost_row_pe``
    * - 10, 11
-     - ``g_pe[i].u_pe.ab_sum_reg``
-     - 128
-     - ``fault_residue``
+     - ``g_pe[i].u_pe.low3_reg`` (low column sum, stage 3)
+     - 66
+     - ``fault_residue`` with ``reg=low``
    * - 12, 13
      - ``g_pe[i].u_pe.word_reg``
      - 64
@@ -196,7 +196,7 @@ RETRIED, and CNT_RETRY counts it.
      - two bits, or one, of the lowest exponent word of the job's context flipped once its loads have ended, with three other rings running
      - double: FAULT_ECC with RETRIED, a double-bit error reported for that context only, CNT_ECC_UNC, the other jobs OK. Single: OK, CNT_ECC_COR, no double-bit error. Both: every context zero when idle
    * - ``fault_residue``, ``fault_residue_word``
-     - bit 70 of element 1's a·b sum, or bit 40 of its column output word, flipped for one cycle during a MODEXP, in a cycle in which the register took a new value
+     - bit 20 of element 1's high column sum, or bit 40 of its column output word, flipped for one cycle during a MODEXP, in a cycle in which the register took a new value
      - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring, every context zero when idle
 
 The interface note gives no status code or counter to a length detection, so

@@ -37,12 +37,12 @@ module ozp_fault_inject #(
   //  index  register                                           width
   //  0, 1   g_slot[i].u_slot.u_issue.pushed_rows_reg            7    row parameters pushed
   //  2, 3   g_slot[i].u_slot.u_issue.rd_rows_reg                7    rows read for issue
-  //  4, 5   g_slot[i].u_slot.u_issue.own_left_reg               7    rows left on the owning element
+  //  4, 5   g_pe[i].u_pe.high3_reg                              65   high sum, stage 3
   //  6      u_wrap.run_active_reg                               1    wrap FIFO row in progress
   //         (polled with u_wrap.run_slot_reg, its slot, in the high word)
   //  7      u_wrap.run_left_reg                                 7    beats left of that row
   //  8, 9   g_pe[i].u_pe.meta_reg[1]                            6    first-stage beat flags, bit 0 valid
-  //  10, 11 g_pe[i].u_pe.ab_sum_reg                             128  a*b carry-save sum
+  //  10, 11 g_pe[i].u_pe.low3_reg                               66   low sum, stage 3
   //  12, 13 g_pe[i].u_pe.word_reg                               64   column output word
   //  14     u_wrap.cut_active_reg                               1    wrap FIFO row being cut from the ring
   //  15-22  g_pe[i].u_pe.result_row_reg                         1    row gives the product's result
@@ -149,8 +149,14 @@ module ozp_fault_inject #(
         1: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.pushed_rows_reg);
         2: value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.rd_rows_reg);
         3: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg);
-        4: value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg);
-        5: value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg);
+        4: begin
+          value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.high3_reg[63:0];
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.high3_reg[64]);
+        end
+        5: begin
+          value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.high3_reg[63:0];
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.high3_reg[64]);
+        end
         6: begin
           value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_active_reg);
           value_hi = longint'(ozp_pka.u_mont_array.u_wrap.run_slot_reg);
@@ -159,12 +165,12 @@ module ozp_fault_inject #(
         8: value_lo = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1]);
         9: value_lo = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1]);
         10: begin
-          value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg[63:0];
-          value_hi = ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg[127:64];
+          value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg[63:0];
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg[65:64]);
         end
         11: begin
-          value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg[63:0];
-          value_hi = ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg[127:64];
+          value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg[63:0];
+          value_hi = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg[65:64]);
         end
         12: value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg;
         13: value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.word_reg;
@@ -255,14 +261,14 @@ module ozp_fault_inject #(
             release ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.rd_rows_reg;
           end
           4: begin
-            force ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg =
-                ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg ^ mask_lo[`OZP_LEN_W-1:0];
-            release ozp_pka.u_mont_array.g_slot[0].u_slot.u_issue.own_left_reg;
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.high3_reg =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.high3_reg ^ {mask_hi[0], mask_lo};
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.high3_reg;
           end
           5: begin
-            force ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg =
-                ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg ^ mask_lo[`OZP_LEN_W-1:0];
-            release ozp_pka.u_mont_array.g_slot[1].u_slot.u_issue.own_left_reg;
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.high3_reg =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.high3_reg ^ {mask_hi[0], mask_lo};
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.high3_reg;
           end
           6: begin
             force ozp_pka.u_mont_array.u_wrap.run_active_reg =
@@ -285,14 +291,14 @@ module ozp_fault_inject #(
             release ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1];
           end
           10: begin
-            force ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg =
-                ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg ^ {mask_hi, mask_lo};
-            release ozp_pka.u_mont_array.g_pe[0].u_pe.ab_sum_reg;
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg ^ {mask_hi[1:0], mask_lo};
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg;
           end
           11: begin
-            force ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg =
-                ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg ^ {mask_hi, mask_lo};
-            release ozp_pka.u_mont_array.g_pe[1].u_pe.ab_sum_reg;
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg ^ {mask_hi[1:0], mask_lo};
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg;
           end
           12: begin
             force ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg =

@@ -49,11 +49,11 @@ std::string hex(uint64_t value) {
 enum Point : int {
   P_PUSHED_ROWS = 0,
   P_READ_ROWS = 2,
-  P_OWN_LEFT = 4,
+  P_PE_HIGH3 = 4,
   P_WRAP_RUN = 6,
   P_WRAP_LEFT = 7,
   P_PE_META = 8,
-  P_PE_AB_SUM = 10,
+  P_PE_LOW3 = 10,
   P_PE_WORD = 12,
   P_WRAP_CUT = 14,
   P_RESULT_ROW = 15,
@@ -1101,8 +1101,8 @@ unsigned test_store_ecc(const Case& c) {
 
 // RESIDUE CHECK
 
-// One bit of a processing element's a*b accumulator is flipped for one cycle
-// during a MODEXP. The residue check must catch it, no wrong result may be
+// One bit of a processing element's column sum (stage 3, low or high half, or
+// its output word) is flipped for one cycle during a MODEXP. The residue check must catch it, no wrong result may be
 // written, and the job must complete OK with RETRIED.
 unsigned test_residue(const Case& c) {
   Bench bench(options(c));
@@ -1116,7 +1116,8 @@ unsigned test_residue(const Case& c) {
   const int pe = int(c.get("pe", 1));
   const unsigned bit = unsigned(c.get("bit", 5));
   const uint64_t delay = uint64_t(c.get("delay", 5000));
-  const int point = c.text("reg", "ab_sum") == "word" ? P_PE_WORD + pe : P_PE_AB_SUM + pe;
+  const std::string reg = c.text("reg", "low");
+  const int point = (reg == "word" ? P_PE_WORD : reg == "high" ? P_PE_HIGH3 : P_PE_LOW3) + pe;
   const uint32_t tag = 0x7e51;
 
   JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
@@ -1167,7 +1168,7 @@ unsigned test_residue(const Case& c) {
     return finish(bench, false);
   }
   std::vector<Event> found = detections(ctx, flip_cycle);
-  printf("    bit %u of element %d flipped at cycle %llu\n", bit, pe, (unsigned long long)flip_cycle);
+  printf("    bit %u of element %d %s flipped at cycle %llu\n", bit, pe, reg.c_str(), (unsigned long long)flip_cycle);
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
   if (found.empty()) bench.fail("no array detection after the accumulator flip");
   else if (found[0].arg1 != DET_RESIDUE)
