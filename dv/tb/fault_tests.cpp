@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -107,6 +108,10 @@ struct FaultHub {
   uint64_t dump_cycle = 0;
   unsigned flips_applied = 0;
   int slot_free = -1;
+  unsigned slot_ctx = 0;
+  std::map<uint32_t, int> tag_ctx;            // context of each job handed over, by tag
+  std::array<uint64_t, 4> last_stop{};        // last cycle of fm_stop per context
+  std::array<size_t, 4> stop_event{};         // event of the run of fm_stop in progress
 };
 
 FaultHub hub;
@@ -132,6 +137,7 @@ extern "C" int ozp_fault_armed(int slot_ctx_bits, int slot_free_bits) {
     hub.events.push_back({hub_cycle(), EV_SLOT_FREE, slot_free_bits, slot_ctx_bits, 0});
     hub.slot_free = slot_free_bits;
   }
+  hub.slot_ctx = unsigned(slot_ctx_bits);
   return hub.arm ? hub.arm(unsigned(slot_ctx_bits), unsigned(slot_free_bits)) : -1;
 }
 
@@ -145,6 +151,19 @@ extern "C" void ozp_fault_poll(int point, long long value_lo, long long value_hi
 
 extern "C" void ozp_fault_event(int kind, int arg0, int arg1, int arg2) {
   Event event{hub_cycle(), kind, arg0, arg1, arg2};
+  if (kind == EV_JOB) hub.tag_ctx[uint32_t(arg1)] = arg0;
+  if (kind == EV_STOP) {
+    // fm_stop is a level, so one event holds a run of it, with its length
+    const unsigned ctx = unsigned(arg0) & 3;
+    const bool continues = hub.last_stop[ctx] && hub.last_stop[ctx] + 1 >= event.cycle;
+    hub.last_stop[ctx] = event.cycle;
+    if (continues) {
+      hub.events[hub.stop_event[ctx]].arg1++;
+      return;
+    }
+    hub.stop_event[ctx] = hub.events.size();
+    event.arg1 = 1;
+  }
   hub.events.push_back(event);
   if (hub.on_event) hub.on_event(event);
 }
@@ -357,8 +376,8 @@ BenchOptions options(const Case& c) {
 }
 
 const char* event_name(int kind) {
-  static const char* names[] = {"job",  "detection", "double-bit error", "first AR", "load done",
-                                "flush", "stop",     "init done",        "slot_free"};
+  static const char* names[] = {"job",   "detection",  "double-bit error", "first AR", "load done",
+                                "flush", "stop, cycles", "init done",        "slot_free"};
   return kind >= 0 && kind < 9 ? names[kind] : "?";
 }
 
@@ -366,14 +385,7 @@ const char* event_name(int kind) {
 void print_events(const Case& c) {
   if (!c.get("events", 0)) return;
   unsigned shown = 0;
-  std::array<uint64_t, 4> last_stop{};
   for (const Event& e : hub.events) {
-    // fm_stop is a level, so only its first cycle of a run is shown
-    if (e.kind == EV_STOP) {
-      bool repeat = last_stop[e.arg0 & 3] + 1 == e.cycle;
-      last_stop[e.arg0 & 3] = e.cycle;
-      if (repeat) continue;
-    }
     if (shown++ > 400) break;
     printf("    event cycle %llu %s %d %d %d\n", (unsigned long long)e.cycle, event_name(e.kind), e.arg0, e.arg1, e.arg2);
   }
@@ -390,11 +402,43 @@ unsigned finish(Bench& bench, bool ran) {
   return bench.error_count();
 }
 
+// The slot, if any, whose chain belongs to a context
+int slot_of(int ctx, unsigned slot_ctx, unsigned slot_free) {
+  for (int slot = 0; slot < 2; slot++) {
+    if (!((slot_free >> slot) & 1) && int((slot_ctx >> (2 * slot)) & 3) == ctx) return slot;
+  }
+  return -1;
+}
+
 // Runs until one job completes, within two attempts of its watchdog bound with
-// a generous burst allowance, so a hung job ends the case early.
+// a generous burst allowance. A stopped context that still holds its slot
+// after kDrainLimit cycles ends the case early, because the flush that must
+// free it has a bound of a few hundred cycles.
+const uint64_t kDrainLimit = 20000;
+
 bool run_target(Bench& bench, int id) {
   const uint64_t limit = 2 * (watchdog_bound(bench.jobs()[id].desc) + 64ull * 256) + 50000;
-  bench.run_until([&] { return bench.jobs()[id].completed; }, limit);
+  const uint64_t start = bench.cycle();
+  const uint32_t tag = bench.jobs()[id].desc.tag();
+  uint64_t held_since = 0;
+  while (!bench.jobs()[id].completed && !bench.stuck() && bench.cycle() < start + limit) {
+    bench.run_until([&] { return bench.jobs()[id].completed; }, 256);
+    auto found = hub.tag_ctx.find(tag);
+    if (found == hub.tag_ctx.end()) continue;
+    const int ctx = found->second;
+    const bool stopped = hub.last_stop[ctx] + 2 >= bench.cycle();
+    if (!stopped || slot_of(ctx, hub.slot_ctx, unsigned(hub.slot_free)) < 0) {
+      held_since = 0;
+      continue;
+    }
+    if (!held_since) held_since = bench.cycle();
+    if (bench.cycle() > held_since + kDrainLimit) {
+      bench.fail(bench.jobs()[id].label + ": context " + std::to_string(ctx) + " stopped at cycle " +
+                 std::to_string(held_since) + " still holds its array slot " + std::to_string(kDrainLimit) +
+                 " cycles later");
+      return false;
+    }
+  }
   if (bench.jobs()[id].completed) return true;
   bench.fail(bench.jobs()[id].label + ": still open " + std::to_string(limit) + " cycles after the start");
   return false;
@@ -463,14 +507,6 @@ std::vector<Event> detections(int ctx, uint64_t after) {
     if (e.kind == EV_DET && e.arg2 == ctx && e.cycle >= after) found.push_back(e);
   }
   return found;
-}
-
-// The slot, if any, whose chain belongs to a context
-int slot_of(int ctx, unsigned slot_ctx, unsigned slot_free) {
-  for (int slot = 0; slot < 2; slot++) {
-    if (!((slot_free >> slot) & 1) && int((slot_ctx >> (2 * slot)) & 3) == ctx) return slot;
-  }
-  return -1;
 }
 
 // A PRODUCT THAT ENDS ONE ROW EARLY
@@ -713,18 +749,9 @@ unsigned test_lost_row(const Case& c) {
   };
 
   // A target that hangs ends the case early, before the background work.
-  uint64_t target_limit = 0;
-  for (int id : targets) target_limit += 2 * (watchdog_bound(bench.jobs()[id].desc) + 64ull * 256) + 50000;
-  auto targets_done = [&] {
-    for (int id : targets) {
-      if (!bench.jobs()[id].completed) return false;
-    }
-    return true;
-  };
-  bench.run_until(targets_done, target_limit);
-  bool ran = targets_done();
-  if (!ran) bench.fail("faulted jobs still open " + std::to_string(target_limit) + " cycles after the start");
-  else ran = bench.run_jobs(allowance(bench));
+  bool ran = true;
+  for (int id : targets) ran = ran && run_target(bench, id);
+  if (ran) ran = bench.run_jobs(allowance(bench));
   for (unsigned i = 0; i < faults; i++) {
     const Fault& f = fault[i];
     report_job(bench.jobs()[targets[i]]);
