@@ -207,6 +207,11 @@ check is exercised by ``fault_length_check`` alone.
 Whether a corrected error sets INT_STATUS.FAULT is not specified either, so
 ``fault_ecc_single`` does not check that bit.
 
+A faulted job must complete within two attempts of its watchdog bound. A case
+also ends early when a context stopped by the fault manager still holds its
+array slot 20,000 cycles later, because the flush that must free the slot is
+bounded by 4 L + 2 ``NUM_PE`` + 300 cycles and nothing else can hold it.
+
 A case line can add ``probe=N`` to ``fault_row_count`` to print the first N
 values of its point instead of flipping it, and ``events=1`` to any case to
 print the events the bound module saw.
