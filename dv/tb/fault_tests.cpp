@@ -532,7 +532,7 @@ unsigned test_row_count(const Case& c) {
   const uint32_t tag = 0x00c0ffee;
 
   JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 5)), unsigned(c.get("xbits", 64)));
-  int id = bench.add_job(0, build(bench, placer, spec, tag), "row-count flip s=" + std::to_string(s));
+  int id = bench.add_job(0, build(bench, placer, spec, tag), c.name + " target, s=" + std::to_string(s));
   expect_retried_ok(bench, id);
   JobSpec after = modexp_spec(rng, s, spec.window, spec.x_bits);
   int next = bench.add_job(0, build(bench, placer, after, tag + 1), "after the flip");
@@ -624,9 +624,9 @@ unsigned test_row_count(const Case& c) {
   std::vector<Event> found = detections(target_ctx, flip_cycle);
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
   const bool want_length = c.text("want", "length") == "length";
-  if (found.empty()) bench.fail("no array detection after the row-count flip");
+  if (found.empty()) bench.fail("no array detection after the flip");
   else if (want_length && found[0].arg1 != DET_LENGTH)
-    bench.fail(std::string("first detection after the row-count flip is ") + det_name(found[0].arg1) + ", not LENGTH");
+    bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not LENGTH");
   check_result_memory(bench, id);
 
   // The interface gives no counter of its own to a length detection, so any
@@ -1148,7 +1148,7 @@ unsigned test_residue(const Case& c) {
   const uint32_t tag = 0x7e51;
 
   JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
-  int id = bench.add_job(0, build(bench, placer, spec, tag), "accumulator flip");
+  int id = bench.add_job(0, build(bench, placer, spec, tag), c.name + " target, s=" + std::to_string(s));
   expect_retried_ok(bench, id);
   bench.expect_fault(R_CNT_RESIDUE);
   JobSpec after = modexp_spec(rng, s, spec.window, spec.x_bits);
@@ -1191,15 +1191,15 @@ unsigned test_residue(const Case& c) {
   bool ran = run_target(bench, id) && bench.run_jobs(allowance(bench));
   report_job(bench.jobs()[id]);
   if (!flip_cycle) {
-    bench.fail("the accumulator flip was never applied");
+    bench.fail("the flip was never applied");
     return finish(bench, false);
   }
   std::vector<Event> found = detections(ctx, flip_cycle);
   printf("    bit %u of element %d %s flipped at cycle %llu\n", bit, pe, reg.c_str(), (unsigned long long)flip_cycle);
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
-  if (found.empty()) bench.fail("no array detection after the accumulator flip");
+  if (found.empty()) bench.fail("no array detection after the flip");
   else if (found[0].arg1 != DET_RESIDUE)
-    bench.fail(std::string("first detection after the accumulator flip is ") + det_name(found[0].arg1) + ", not RESIDUE");
+    bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not RESIDUE");
   check_result_memory(bench, id);
   Counters counted = read_counters(bench);
   printf("    counters %s\n", counter_text(counted).c_str());
