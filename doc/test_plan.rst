@@ -128,9 +128,9 @@ Injection points
      - 6
      - ``fault_lost_row_pe``
    * - 10, 11
-     - ``g_pe[i].u_pe.low3_reg`` (low column sum, stage 3)
-     - 66
-     - ``fault_residue`` with ``reg=low``
+     - ``g_pe[i].u_pe.q_reg`` (row quotient)
+     - 64
+     - ``fault_residue`` with ``reg=quotient``
    * - 12, 13
      - ``g_pe[i].u_pe.word_reg``
      - 64

@@ -42,7 +42,7 @@ module ozp_fault_inject #(
   //         (polled with u_wrap.run_slot_reg, its slot, in the high word)
   //  7      u_wrap.run_left_reg                                 7    beats left of that row
   //  8, 9   g_pe[i].u_pe.meta_reg[1]                            6    first-stage beat flags, bit 0 valid
-  //  10, 11 g_pe[i].u_pe.low3_reg                               66   low sum, stage 3
+  //  10, 11 g_pe[i].u_pe.q_reg                                  64   row quotient
   //  12, 13 g_pe[i].u_pe.word_reg                               64   column output word
   //  14     u_wrap.cut_active_reg                               1    wrap FIFO row being cut from the ring
   //  15-22  g_pe[i].u_pe.result_row_reg                         1    row gives the product's result
@@ -164,14 +164,8 @@ module ozp_fault_inject #(
         7: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.run_left_reg);
         8: value_lo = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1]);
         9: value_lo = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1]);
-        10: begin
-          value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg[63:0];
-          value_hi = longint'(ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg[65:64]);
-        end
-        11: begin
-          value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg[63:0];
-          value_hi = longint'(ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg[65:64]);
-        end
+        10: value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.q_reg;
+        11: value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.q_reg;
         12: value_lo = ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg;
         13: value_lo = ozp_pka.u_mont_array.g_pe[1].u_pe.word_reg;
         14: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.cut_active_reg);
@@ -291,14 +285,14 @@ module ozp_fault_inject #(
             release ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1];
           end
           10: begin
-            force ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg =
-                ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg ^ {mask_hi[1:0], mask_lo};
-            release ozp_pka.u_mont_array.g_pe[0].u_pe.low3_reg;
+            force ozp_pka.u_mont_array.g_pe[0].u_pe.q_reg =
+                ozp_pka.u_mont_array.g_pe[0].u_pe.q_reg ^ mask_lo;
+            release ozp_pka.u_mont_array.g_pe[0].u_pe.q_reg;
           end
           11: begin
-            force ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg =
-                ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg ^ {mask_hi[1:0], mask_lo};
-            release ozp_pka.u_mont_array.g_pe[1].u_pe.low3_reg;
+            force ozp_pka.u_mont_array.g_pe[1].u_pe.q_reg =
+                ozp_pka.u_mont_array.g_pe[1].u_pe.q_reg ^ mask_lo;
+            release ozp_pka.u_mont_array.g_pe[1].u_pe.q_reg;
           end
           12: begin
             force ozp_pka.u_mont_array.g_pe[0].u_pe.word_reg =

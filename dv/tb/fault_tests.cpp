@@ -54,7 +54,7 @@ enum Point : int {
   P_WRAP_RUN = 6,
   P_WRAP_LEFT = 7,
   P_PE_META = 8,
-  P_PE_LOW3 = 10,
+  P_PE_QUOTIENT = 10,
   P_PE_WORD = 12,
   P_WRAP_CUT = 14,
   P_RESULT_ROW = 15,
@@ -1128,8 +1128,8 @@ unsigned test_store_ecc(const Case& c) {
 
 // RESIDUE CHECK
 
-// One bit of a processing element's column sum (stage 3, low or high half, or
-// its output word) is flipped for one cycle during a MODEXP. The residue check must catch it, no wrong result may be
+// One bit of a processing element's high column sum of stage 3, its output
+// word or its row quotient is flipped for one cycle during a MODEXP. The residue check must catch it, no wrong result may be
 // written, and the job must complete OK with RETRIED.
 unsigned test_residue(const Case& c) {
   Bench bench(options(c));
@@ -1143,8 +1143,8 @@ unsigned test_residue(const Case& c) {
   const int pe = int(c.get("pe", 1));
   const unsigned bit = unsigned(c.get("bit", 5));
   const uint64_t delay = uint64_t(c.get("delay", 5000));
-  const std::string reg = c.text("reg", "low");
-  const int point = (reg == "word" ? P_PE_WORD : reg == "high" ? P_PE_HIGH3 : P_PE_LOW3) + pe;
+  const std::string reg = c.text("reg", "high");
+  const int point = (reg == "word" ? P_PE_WORD : reg == "quotient" ? P_PE_QUOTIENT : P_PE_HIGH3) + pe;
   const uint32_t tag = 0x7e51;
 
   JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
