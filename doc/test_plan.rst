@@ -173,7 +173,7 @@ RETRIED, and CNT_RETRY counts it.
      - What is checked
    * - ``fault_row_count``
      - ``pushed_rows_reg`` of the job's slot flipped from 32 to 33 in a 2,048-bit MODEXP (w = 5)
-     - an array detection, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle
+     - an array detection or a watchdog expiry, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle
    * - ``fault_last_row``
      - result-row flag set on the element that begins row 31 of a product
      - as above

@@ -623,8 +623,12 @@ unsigned test_row_count(const Case& c) {
 
   std::vector<Event> found = detections(target_ctx, flip_cycle);
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
+  // A product left waiting for a row it will never get is caught by the
+  // watchdog instead, which the case accepts unless it asks for LENGTH.
   const bool want_length = c.text("want", "length") == "length";
-  if (found.empty()) bench.fail("no array detection after the flip");
+  const bool expired = read_counters(bench).get(R_CNT_WDOG) != before.get(R_CNT_WDOG);
+  if (found.empty() && !(expired && !want_length)) bench.fail("no array detection after the flip");
+  else if (found.empty()) printf("    caught by the watchdog\n");
   else if (want_length && found[0].arg1 != DET_LENGTH)
     bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not LENGTH");
   check_result_memory(bench, id);
