@@ -80,6 +80,8 @@ bind ozp_mont_array ozp_array_chk u_array_chk (
     .slot_ctx  (slot_ctx)
 );
 
+bind ozp_mont_check ozp_mont_check_sva u_mont_check_sva (.*);
+
 // FAULT INJECTION
 bind ozp_pka ozp_fault_inject u_fault_inject (
     .clk          (clk),

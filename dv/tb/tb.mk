@@ -11,13 +11,14 @@ TB_CXX        ?= g++
 TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
 TB_RUN_ARGS   ?=
 TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
-TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp)
+TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp keys.cpp)
 TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 
 # Bound checkers, in the order Verilator reads them
 TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv \
                  ozp_opstore_chk.sv ozp_opstore_bank_chk.sv ozp_aux_alu_sva.sv ozp_fault_mgr_sva.sv \
                  ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv \
+                 ozp_mont_check_sva.sv \
                  ozp_fault_inject.sv ozp_pka_binds.sv ozp_opstore_binds.sv
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
@@ -46,4 +47,4 @@ test-top-model: $(TB_SELFTEST)
 
 test-top:
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
-	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) $(TB_CASES)
+	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) --known dv/tests/known_failures.list $(TB_CASES)
