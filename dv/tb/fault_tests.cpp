@@ -347,12 +347,6 @@ uint64_t watchdog_bound(const Descriptor& d) {
          doublings * 8 * (length + 8) + 512 + 4 * words + 4096;
 }
 
-uint64_t allowance(Bench& bench) {
-  uint64_t total = 20000;
-  for (const Job& job : bench.jobs()) total += 2 * watchdog_bound(job.desc) + 50000;
-  return total;
-}
-
 // RINGS
 
 void setup_rings(Bench& bench, unsigned count, unsigned high_mask) {
@@ -415,6 +409,58 @@ int slot_of(int ctx, unsigned slot_ctx, unsigned slot_free) {
 // after kDrainLimit cycles ends the case early, because the flush that must
 // free it has a bound of a few hundred cycles.
 const uint64_t kDrainLimit = 20000;
+
+// A stopped context that has held its array slot for kDrainLimit cycles
+int stuck_context(Bench& bench, std::array<uint64_t, 4>& held_since) {
+  for (int ctx = 0; ctx < 4; ctx++) {
+    const bool stopped = hub.last_stop[ctx] + 2 >= bench.cycle();
+    if (!stopped || slot_of(ctx, hub.slot_ctx, unsigned(hub.slot_free)) < 0) {
+      held_since[ctx] = 0;
+      continue;
+    }
+    if (!held_since[ctx]) held_since[ctx] = bench.cycle();
+    if (bench.cycle() > held_since[ctx] + kDrainLimit) return ctx;
+  }
+  return -1;
+}
+
+// Runs every open job to its completion. The case ends early when a stopped
+// context keeps its slot, or when no job completes within two attempts of the
+// longest open job's watchdog bound.
+bool run_all(Bench& bench) {
+  std::array<uint64_t, 4> held_since{};
+  uint64_t last_progress = bench.cycle();
+  unsigned completed = 0;
+  for (;;) {
+    unsigned open = 0, done = 0;
+    uint64_t longest = 0;
+    for (const Job& job : bench.jobs()) {
+      if (job.completed) done++;
+      else if (!job.lost && !job.no_completion) {
+        open++;
+        longest = std::max(longest, watchdog_bound(job.desc));
+      }
+    }
+    if (!open) return bench.run_jobs(1000);
+    if (done != completed) {
+      completed = done;
+      last_progress = bench.cycle();
+    }
+    if (bench.stuck()) return false;
+    const uint64_t limit = 2 * (longest + 64ull * 256) + 50000;
+    if (bench.cycle() > last_progress + limit) {
+      bench.fail(std::to_string(open) + " jobs open and none completed in " + std::to_string(limit) + " cycles");
+      return false;
+    }
+    const int ctx = stuck_context(bench, held_since);
+    if (ctx >= 0) {
+      bench.fail("context " + std::to_string(ctx) + " stopped at cycle " + std::to_string(held_since[ctx]) +
+                 " still holds its array slot " + std::to_string(kDrainLimit) + " cycles later");
+      return false;
+    }
+    bench.run_until([] { return false; }, 256);
+  }
+}
 
 bool run_target(Bench& bench, int id) {
   const uint64_t limit = 2 * (watchdog_bound(bench.jobs()[id].desc) + 64ull * 256) + 50000;
@@ -607,7 +653,7 @@ unsigned test_row_count(const Case& c) {
   };
 
   Counters before = read_counters(bench);
-  bool ran = run_target(bench, id) && bench.run_jobs(allowance(bench));
+  bool ran = run_target(bench, id) && run_all(bench);
   if (asserts_held) {
     Verilated::lastContextp()->assertOn(true);
     bench.fail("assertions were still held off at the end, because no detection followed the flip");
@@ -755,7 +801,7 @@ unsigned test_lost_row(const Case& c) {
   // A target that hangs ends the case early, before the background work.
   bool ran = true;
   for (int id : targets) ran = ran && run_target(bench, id);
-  if (ran) ran = bench.run_jobs(allowance(bench));
+  if (ran) ran = run_all(bench);
   for (unsigned i = 0; i < faults; i++) {
     const Fault& f = fault[i];
     report_job(bench.jobs()[targets[i]]);
@@ -797,7 +843,7 @@ unsigned test_lost_row(const Case& c) {
     JobSpec spec = modexp_spec(rng, s, w, x_bits);
     bench.add_job(ring, build(bench, placer, spec, 0x30000 + ring), "after the faults, ring " + std::to_string(ring));
   }
-  bool ran_after = bench.run_jobs(allowance(bench));
+  bool ran_after = run_all(bench);
   print_events(c);
   return finish(bench, ran && ran_after);
 }
@@ -893,7 +939,7 @@ unsigned test_reset_scrub(const Case& c) {
   else printf("    INIT_DONE first read 1 at %llu cycles after reset\n", (unsigned long long)(first_one - reset_end));
   if (order_broken) bench.fail("STATUS.INIT_DONE fell back to 0 after reading 1");
 
-  bool ran = bench.run_jobs(allowance(bench));
+  bool ran = run_all(bench);
   uint64_t first_fetch = ~0ull;
   for (int id : after) {
     if (bench.jobs()[id].fetched) first_fetch = std::min(first_fetch, bench.jobs()[id].fetch_cycle);
@@ -956,7 +1002,7 @@ unsigned test_grant_wait(const Case& c) {
   bench.run_until([&] { return bench.backlog_empty(); }, 20000);
   bench.ticks(200);
   bench.enable(true);
-  bool ran = bench.run_jobs(allowance(bench));
+  bool ran = run_all(bench);
 
   const Job& job = bench.jobs()[low];
   report_job(job);
@@ -1014,7 +1060,7 @@ unsigned test_timing_contention(const Case& c) {
     bench.run_until([&] { return bench.backlog_empty(); }, 20000);
     bench.ticks(100);
     bench.enable(true);
-    bool ran = bench.run_jobs(allowance(bench));
+    bool ran = run_all(bench);
     const Job& mj = bench.jobs()[m];
     const Job& bj = bench.jobs()[b];
     printf("    run %u (%s): measured CYCLES %u, background CYCLES %u\n", run, names[run], mj.record.cycles,
@@ -1095,7 +1141,7 @@ unsigned test_store_ecc(const Case& c) {
     }
   };
 
-  bool ran = bench.run_jobs(allowance(bench));
+  bool ran = run_all(bench);
   report_job(bench.jobs()[target]);
   if (!flip_cycle || !hub.flips_applied) {
     bench.fail("the store flip was never applied");
@@ -1192,7 +1238,7 @@ unsigned test_residue(const Case& c) {
     if (probe) printf("    cycle %llu value %s %s, flipped\n", (unsigned long long)flip_cycle, hex(high_value).c_str(), hex(low_value).c_str());
   };
 
-  bool ran = run_target(bench, id) && bench.run_jobs(allowance(bench));
+  bool ran = run_target(bench, id) && run_all(bench);
   report_job(bench.jobs()[id]);
   if (!flip_cycle) {
     bench.fail("the flip was never applied");
