@@ -246,7 +246,9 @@ The interface note gives no status code or counter to a length detection, so
 the row-count cases accept any one detection counter and print which one rose.
 The row-count and result-row flips are caught by the residue check in the
 product that they cut short, which outranks the length check, so the length
-check is exercised by ``fault_length_check`` alone.
+check is exercised by ``fault_length_check`` alone. Its flip sits inside
+``ozp_mont_check``, whose bound checker models the check from its ports, so the
+case turns assertions off from the flip until the detection is reported.
 Whether a corrected error sets INT_STATUS.FAULT is not specified either, so
 ``fault_ecc_single`` does not check that bit.
 
