@@ -157,27 +157,27 @@ Global registers
      - CNT_ECC_COR
      - RO
      - 0
-     - Corrected single-bit errors
+     - Store reads corrected for a single-bit error (a word read several times counts each time)
    * - 0x034
      - CNT_ECC_UNC
      - RO
      - 0
-     - Uncorrectable double-bit errors
+     - Store reads of a context in a job that returned a double-bit error
    * - 0x038
      - CNT_RESIDUE
      - RO
      - 0
-     - Residue check failures
+     - Residue and row-count check failures, of the array and of the auxiliary ALU's results
    * - 0x03C
      - CNT_RANGE
      - RO
      - 0
-     - Range check failures
+     - Range check failures (Montgomery results and folded values at or above 2N)
    * - 0x040
      - CNT_VERIFY
      - RO
      - 0
-     - CRT verification failures
+     - CRT verification mismatches, one per failed attempt
    * - 0x044
      - CNT_WDOG
      - RO
@@ -187,10 +187,14 @@ Global registers
      - CNT_RETRY
      - RO
      - 0
-     - Jobs retried
+     - Jobs restarted after a first failed attempt
 
 The fault counters saturate at 0xFFFFFFFF. The two 64-bit counters count every
 cycle out of reset.
+
+INT_STATUS.FAULT is set by every fault detection in a job (residue, row count,
+range, verification, double-bit store error and watchdog expiry) and by no
+corrected single-bit error.
 
 ``irq`` is high when any INT_STATUS bit is set whose enable is set. The COMP and
 ERR bits of ring *r* are enabled by that ring's ``CTRL.IE``, and FAULT by
