@@ -162,7 +162,7 @@ Global registers
      - CNT_ECC_UNC
      - RO
      - 0
-     - Store reads of a context in a job that returned a double-bit error
+     - Store reads that returned a double-bit error
    * - 0x038
      - CNT_RESIDUE
      - RO
