@@ -600,8 +600,8 @@ result from the buffer to the store in a write pass.
   multiplied by c on the ALU's 64 × 32 multiplier (four stages of 16 × 16 tiles)
   and added to the low word and to the upper 33 bits of the previous word's sum.
   Every word written lies below every word still to be read, so the fold can run
-  in place. A fold ends 11 cycles after its last read, when its last write has
-  reached the buffer.
+  in place. A fold takes 2S + 12 cycles, because its last write reaches the
+  buffer 10 cycles after its last read.
 * The buffer write port is registered. Every read of a word comes at least two
   cycles after its write, and the wipe runs one cycle longer than the buffer so
   that its last write has landed before the next request.
@@ -631,10 +631,13 @@ compared with the written one, 0 and 2^16 − 1 being the same value.
      - X − Q·(2^k − c), with Q the sum of the high parts of the three folds
 
 For FOLD, each fold subtracts ⌊V / 2^k⌋·M from V, so X = Q·M + V holds for the
-result. The residue of M is 2^(k mod 16) − res(c), and res(Q) comes from the
-high words as they enter the multiplier. A fault in the low or high word
-selection, the multiplier, the adders or a buffer word between folds breaks the
-identity. The range check is separate: the last fold adds 2c to its output
+result. The residue of M is 2^(k mod 16) − res(c). res(Q) is summed from the
+multiplier's own operand register, so a wrong high word there reaches both the
+product and Q and shows as 2^k times the error. Summed any earlier, the error
+would be c times the error, which vanishes for c a multiple of 2^16 − 1 (for
+example c = 2^32 − 1). A wrong low word, product, sum or buffer word between
+folds changes the residue of the result and breaks the identity unless the
+change is itself a multiple of 2^16 − 1. The range check is separate: the last fold adds 2c to its output
 stream and requires V + 2c to have no bit at or above k + 1, and every word at
 or above ``len`` to be zero. The first fold must leave every word from
 ``len`` + 1 up zero, because the other two do not read them. A carry left over

@@ -21,6 +21,7 @@ module ozp_alu_fold (
     output wire [`OZP_WORD_W-1:0] mul_a,
     output wire [           31:0] mul_b,
     input  wire [           95:0] mul_product,
+    input  wire [`OZP_WORD_W-1:0] mul_a_held,
     // checks
     output wire [           15:0] qm_res,       // res(Q) res(2^k - c)
     output wire                   range_bad     // result not below 2M or not in len words
@@ -422,7 +423,9 @@ module ozp_alu_fold (
 
   // RESIDUES
   // The sum Q of the floor parts over the three folds satisfies
-  // X = Q (2^k - c) + V, checked against the written result.
+  // X = Q (2^k - c) + V, checked against the written result. Q is summed from
+  // the multiplier's own operand register, because a wrong word there changes
+  // the product by a multiple of c, which is invisible when c = 0 mod 2^16 - 1.
   assign c_fold = {1'b0, c_reg[15:0]} + {1'b0, c_reg[31:16]};
   assign c_res = c_fold[RES_W-1:0] + {{(RES_W - 1) {1'b0}}, c_fold[RES_W]};
   assign m_sum = {1'b0, 16'd1 << k_low_reg} + {1'b0, ~c_res};
@@ -439,8 +442,8 @@ module ozp_alu_fold (
     end else begin
       if (start) begin
         q_acc_reg <= {QACC_W{1'b0}};
-      end else if (f1_valid_reg) begin
-        q_acc_reg <= q_acc_reg + {{(QACC_W - 18) {1'b0}}, digit_sum(f1_hi_reg)};
+      end else if (md_valid_reg[0]) begin
+        q_acc_reg <= q_acc_reg + {{(QACC_W - 18) {1'b0}}, digit_sum(mul_a_held)};
       end
       if (state_reg == ST_END) begin
         case (end_reg)

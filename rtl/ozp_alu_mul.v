@@ -4,7 +4,8 @@ module ozp_alu_mul (
     input  wire        rst_n,
     input  wire [63:0] a,
     input  wire [31:0] b,
-    output wire [95:0] product  // a * b four cycles after a and b
+    output wire [95:0] product,  // a * b four cycles after a and b
+    output wire [63:0] a_held    // a one cycle after it, as the tiles use it
 );
 
   localparam TILE_W = 16;
@@ -74,5 +75,6 @@ module ozp_alu_mul (
   end
 
   assign product = product_reg;
+  assign a_held  = a_reg;
 
 endmodule

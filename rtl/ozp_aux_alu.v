@@ -279,6 +279,7 @@ module ozp_aux_alu (
   wire [      WW-1:0] mul_a;
   wire [        31:0] mul_b;
   wire [        95:0] mul_product;
+  wire [      WW-1:0] mul_a_held;
 
   // FPREP, per M word and then over the pass
   reg                 fpw_valid_reg;
@@ -890,6 +891,7 @@ module ozp_aux_alu (
       .mul_a      (fold_mul_a),
       .mul_b      (fold_mul_b),
       .mul_product(mul_product),
+      .mul_a_held (mul_a_held),
       .qm_res     (fold_qm_res),
       .range_bad  (fold_range_bad)
   );
@@ -903,7 +905,8 @@ module ozp_aux_alu (
       .rst_n  (rst_n),
       .a      (mul_a),
       .b      (mul_b),
-      .product(mul_product)
+      .product(mul_product),
+      .a_held (mul_a_held)
   );
 
   // WORKING BUFFER

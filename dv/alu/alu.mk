@@ -7,7 +7,8 @@ ALU_DIR          := dv/alu
 ALU_BUILD        := $(BUILD)/alu
 ALU_SEED         ?= wagtail
 ALU_RUN_ARGS     ?=
-ALU_SVA          := dv/sva/ozp_aux_alu_sva.sv $(ALU_DIR)/ozp_alu_buf_chk.sv
+ALU_SVA          := dv/sva/ozp_aux_alu_sva.sv $(ALU_DIR)/ozp_alu_buf_chk.sv \
+                    $(ALU_DIR)/ozp_alu_fault_inject.sv
 ALU_VFLAGS       := --cc --exe --build -O2 --build-jobs 2 --assert \
                     --x-assign unique --x-initial unique +incdir+rtl
 # The buffer check reads the macro models when the RAM wrapper maps to them.

@@ -9,7 +9,31 @@
 
 #include "Vozp_aux_alu.h"
 #include "array_ref.h"
+#include "svdpi.h"
 #include "verilated.h"
+
+// FAULT INJECTION
+// One flip per arming: at the given point, after the given number of cycles in
+// which that point holds a live value.
+namespace {
+struct FaultPlan {
+  int point = -1;
+  int countdown = 0;
+  uint64_t mask = 0;
+  bool fired = false;
+};
+FaultPlan fault_plan;
+}  // namespace
+
+extern "C" int ozp_alu_fault_poll(int valid_bits, long long* mask) {
+  *mask = 0;
+  FaultPlan& plan = fault_plan;
+  if (plan.point < 0 || plan.fired || !((valid_bits >> plan.point) & 1)) return -1;
+  if (plan.countdown-- > 0) return -1;
+  plan.fired = true;
+  *mask = static_cast<long long>(plan.mask);
+  return plan.point;
+}
 
 namespace {
 
@@ -218,6 +242,13 @@ class Bench {
 
   void idle(int cycles) {
     for (int i = 0; i < cycles; i++) step();
+  }
+
+  // Cycles until req_ready, from now.
+  int cycles_to_ready(int limit) {
+    int n = 0;
+    for (; n < limit && !top_->req_ready; n++) step();
+    return n;
   }
 
   static uint32_t addr(int ctx, uint32_t offset) {
@@ -812,6 +843,58 @@ void test_undefined(Suite& suite, Bench& bench, Rng& rng) {
   report(suite, bench, "undefined_op");
 }
 
+// A flipped register never gives a wrong result without a detection, and most
+// flips are detected (a flip can also land on a word that is not used).
+void test_faults(Suite& suite, Bench& bench, Rng& rng) {
+  static const char* names[] = {"fold low word", "multiplier operand", "folded word",
+                                "buffer write", "adder operand"};
+  for (int point = 0; point < 5; point++) {
+    int fired = 0;
+    int detected = 0;
+    for (int trial = 0; trial < 24; trial++) {
+      int op = point == 4 ? (trial % 2 ? kRadd : kModadd) : kFold;
+      int len = trial % 3 == 0 ? 2 : (trial % 3 == 1 ? 17 : 33);
+      std::vector<Operands> sets = operand_sets(rng, op, len);
+      const Operands& v = sets[rng() % sets.size()];
+      Request req;
+      req.op = op;
+      req.len = len;
+      req.ctx = static_cast<int>(rng() % 4);
+      fault_plan = FaultPlan();
+      fault_plan.point = point;
+      fault_plan.countdown = static_cast<int>(rng() % (2 * len));
+      fault_plan.mask = 1ull << (rng() % 64);
+      bench.set_grants(70, rng());
+      prepare(bench, rng, req, v);
+      Outcome got = bench.run(req, read_ranges(req));
+      Operands placed = v;
+      placed.x = low_bits(v.x, 64 * (v.x_words ? v.x_words : len));
+      placed.y = low_bits(v.y, 64 * (op == kFold ? 2 : len));
+      placed.m = low_bits(v.m, 64 * len);
+      Expect want = reference(req, placed);
+      bool fault_fired = fault_plan.fired;
+      fault_plan = FaultPlan();
+      if (!got.done || want.det || !fault_fired) continue;
+      fired++;
+      if (got.det) {
+        detected++;
+        continue;
+      }
+      for (size_t i = 0; i < want.dst.size(); i++) {
+        if (bench.store()[Bench::addr(req.ctx, req.dst + static_cast<uint32_t>(i))] != want.dst[i]) {
+          bench.fail("%s: %s len %d released a wrong word %zu without a detection", names[point],
+                     op_name(op), len, i);
+          break;
+        }
+      }
+    }
+    printf("  %s: %d flips, %d detected\n", names[point], fired, detected);
+    if (fired == 0 || detected * 2 < fired)
+      bench.fail("%s: %d of %d flips detected", names[point], detected, fired);
+  }
+  report(suite, bench, "fault_flips");
+}
+
 // Reset in the middle of an operation, then a request in the first cycle after it.
 void test_reset(Suite& suite, Bench& bench, Rng& rng) {
   for (int when : {5, 40, 200}) {
@@ -853,9 +936,12 @@ int main(int argc, char** argv) {
   Rng rng(seed_of(seed));
   {
     Bench bench(context.get());
+    // The buffer wipe after reset keeps req_ready low for 131 cycles.
     bench.set_grants(100, 1);
     bench.reset(5);
-    bench.idle(200);
+    int wait = bench.cycles_to_ready(1000);
+    if (wait != 131) bench.fail("req_ready after %d cycles of wipe, expected 131", wait);
+    bench.idle(50);
     report(suite, bench, "reset");
 
     std::vector<int> ops = {kCmp, kRadd, kFprep, kFold, kCheck, kNprime, kRdbl,
@@ -864,6 +950,7 @@ int main(int argc, char** argv) {
     test_timing(suite, bench, rng, ops);
     test_fold_range(suite, bench, rng);
     test_undefined(suite, bench, rng);
+    test_faults(suite, bench, rng);
     test_reset(suite, bench, rng);
 
     // every flag value and detection the cases were meant to reach

@@ -40,7 +40,8 @@ module ozp_alu_mul (
     input  wire        rst_n,
     input  wire [63:0] a,
     input  wire [31:0] b,
-    output wire [95:0] product
+    output wire [95:0] product,
+    output wire [63:0] a_held
 );
 endmodule
 
@@ -76,6 +77,7 @@ module ozp_alu_fold (
     output wire [63:0] mul_a,
     output wire [31:0] mul_b,
     input  wire [95:0] mul_product,
+    input  wire [63:0] mul_a_held,
     output wire [15:0] qm_res,
     output wire        range_bad
 );

@@ -115,6 +115,7 @@ module m21_miter (
     assume (u_gold.out_data == u_gate.out_data);
     assume (u_gold.out_count == u_gate.out_count);
     assume (u_gold.mul_product == u_gate.mul_product);
+    assume (u_gold.mul_a_held == u_gate.mul_a_held);
     assume (u_gold.np_done == u_gate.np_done);
     assume (u_gold.np_result == u_gate.np_result);
     assume (u_gold.np_mul_a == u_gate.np_mul_a);

@@ -1,0 +1,67 @@
+// Single-bit flips in ALU registers, steered from the unit testbench through DPI.
+module ozp_alu_fault_inject (
+    input logic clk
+);
+
+  // Injection points inside ozp_aux_alu. The testbench names them by index.
+  //
+  //  index  register            live while                 holds
+  //  0      u_fold.f1_lo_reg    u_fold.f1_valid_reg        low word of a fold
+  //  1      u_mul.a_reg         u_fold.md_valid_reg[0]     high word in the multiplier
+  //  2      u_fold.s3_word_reg  u_fold.s3_valid_reg        folded word before its write
+  //  3      buf_wr_data_reg     buf_wr_en_reg, no wipe     buffer write of an operation
+  //  4      tup_a_reg           tup_valid_reg              first adder operand
+  localparam NUM_POINT = 5;
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_ZERO = 4'd7;
+
+  import "DPI-C" function int ozp_alu_fault_poll(
+    input  int     valid_bits,
+    output longint mask
+  );
+
+  // A flip is a force of the inverted bits and an immediate release in the low
+  // half of the clock, so the register holds the wrong value for the rest of
+  // that cycle and its own next-state logic takes over at the edge.
+  int                   point;
+  longint               mask;
+  logic [NUM_POINT-1:0] valid;
+
+  // The wipe writes are left alone, because the buffer check would catch a flip there.
+  assign valid[0] = ozp_aux_alu.u_fold.f1_valid_reg;
+  assign valid[1] = ozp_aux_alu.u_fold.md_valid_reg[0];
+  assign valid[2] = ozp_aux_alu.u_fold.s3_valid_reg;
+  assign valid[3] = ozp_aux_alu.buf_wr_en_reg && (ozp_aux_alu.state_reg != ST_ZERO)
+      && (ozp_aux_alu.state_reg != ST_IDLE);
+  assign valid[4] = ozp_aux_alu.tup_valid_reg;
+
+  always @(negedge clk) begin
+    point = ozp_alu_fault_poll(int'(valid), mask);
+    case (point)
+      0: begin
+        force ozp_aux_alu.u_fold.f1_lo_reg = ozp_aux_alu.u_fold.f1_lo_reg ^ mask;
+        release ozp_aux_alu.u_fold.f1_lo_reg;
+      end
+      1: begin
+        force ozp_aux_alu.u_mul.a_reg = ozp_aux_alu.u_mul.a_reg ^ mask;
+        release ozp_aux_alu.u_mul.a_reg;
+      end
+      2: begin
+        force ozp_aux_alu.u_fold.s3_word_reg = ozp_aux_alu.u_fold.s3_word_reg ^ mask;
+        release ozp_aux_alu.u_fold.s3_word_reg;
+      end
+      3: begin
+        force ozp_aux_alu.buf_wr_data_reg = ozp_aux_alu.buf_wr_data_reg ^ mask;
+        release ozp_aux_alu.buf_wr_data_reg;
+      end
+      4: begin
+        force ozp_aux_alu.tup_a_reg = ozp_aux_alu.tup_a_reg ^ mask;
+        release ozp_aux_alu.tup_a_reg;
+      end
+      default: ;
+    endcase
+  end
+
+endmodule
+
+bind ozp_aux_alu ozp_alu_fault_inject u_fault_inject (.clk(clk));
