@@ -203,7 +203,9 @@ The context bits of x, y, m and dst are replaced by ``ctx``.
 ``alu_rsp_valid`` pulses when the operation has ended and its store writes have
 been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det``. The detection bit is
 set when the residue check of a written result fails, when a FOLD result is out
-of range, and for an undefined ``op``. A result with ``alu_rsp_det`` set must not
+of range, and for an undefined ``op`` or a ``len`` outside the operation's range
+in the cycle table below. The last two are answered two cycles after the
+handshake without any store access. A result with ``alu_rsp_det`` set must not
 be used. Every operation takes a time that depends only on ``op``, ``len`` and
 ``arg``, apart from store arbitration, never on the operand values.
 

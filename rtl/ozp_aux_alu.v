@@ -48,6 +48,8 @@ module ozp_aux_alu (
   localparam [CHECK_W-1:0] CHECK_FOLD = 3'd2;  // last result word accumulated
   localparam [CHECK_W-1:0] CHECK_LAST = 3'd5;
   localparam [LW-1:0] RDBL_SEED_OFFSET = 2;  // seed word is len-2
+  localparam [LW-1:0] RDBL_LEN_MIN = 2;
+  localparam [LW-1:0] BUF_LEN_MAX = `OZP_MAX_SM;
 
   // WORKING BUFFER
   // Region A holds the plain result, region B the corrected one. The write
@@ -169,6 +171,8 @@ module ozp_aux_alu (
   wire [   CNT_W-1:0] out_words;
   wire [   CNT_W-1:0] fold_x_words;  // 2 len, then c and k
   wire                fold_y_word;
+  wire                len_ok;
+  wire                buffer_op;
 
   // read pass
   reg  [         1:0] slot_reg;
@@ -374,6 +378,12 @@ module ozp_aux_alu (
   assign read_words = op_nprime ? 8'd1 : op_fold ? fold_x_words + 8'd2 : {1'b0, len_reg};
   assign out_words = op_nprime ? 8'd1 : op_fprep ? 8'd2 : {1'b0, len_reg};
 
+  // len 1 to 127, at most 65 where the result or its operand goes through the
+  // buffer, at least 2 for RDBL, and any for NPRIME
+  assign len_ok = op_nprime || ((len_reg != {LW{1'b0}}) && !(op_rdbl && (len_reg < RDBL_LEN_MIN))
+      && !(buffer_op && (len_reg > BUF_LEN_MAX)));
+  assign buffer_op = op_rdbl || op_finsub || op_modadd || op_modsub || op_radd || op_copy || op_fold;
+
   always @(*) begin
     slots         = 2'd0;
     role_0        = ROLE_X;
@@ -402,6 +412,8 @@ module ozp_aux_alu (
         supported     = 1'b0;
       end
     endcase
+    // A length outside the operation's range is refused the same way.
+    if (!len_ok) supported = 1'b0;
   end
 
   // REQUEST CAPTURE
@@ -1081,15 +1093,18 @@ module ozp_aux_alu (
   // RESPONSE
   assign rsp_valid = (state_reg == ST_RESP);
   assign rsp_ctx = ctx_reg;
+
   // A folded value at or above 2M is a detection like a residue mismatch
   assign rsp_det = det_reg || !supported || (op_fold && (fold_range_bad || fold_arg_bad_reg));
+
   assign rsp_flags[`OZP_AF_ZERO] = op_check && flag_zero_reg;
   assign rsp_flags[`OZP_AF_ODD] = op_check && flag_odd_reg;
   assign rsp_flags[`OZP_AF_TOPNZ] = op_check && flag_topnz_reg;
   assign rsp_flags[`OZP_AF_SMALL] = op_check && flag_low_small_reg && flag_high_zero_reg;
-  assign rsp_flags[`OZP_AF_LT] = op_cmp && !carry1_reg;
+  assign rsp_flags[`OZP_AF_LT] = op_cmp && supported && !carry1_reg;
   assign rsp_flags[`OZP_AF_EQ] = op_cmp && flag_eq_reg;
   assign rsp_flags[`OZP_AF_FOLDOK] = op_fprep && foldok_reg;
+
   assign rsp_flags[`OZP_AF_W-1:`OZP_AF_FOLDOK+1] = {(`OZP_AF_W - `OZP_AF_FOLDOK - 1) {1'b0}};
 
 endmodule

@@ -362,6 +362,22 @@ Num fold_three(const Num& x, uint64_t c, int k) {
   return v;
 }
 
+// Lengths of the operation table. Others are refused with a detection.
+bool legal_len(int op, int len) {
+  switch (op) {
+    case kNprime:
+      return true;
+    case kCheck:
+    case kCmp:
+    case kFprep:
+      return len >= 1 && len <= 127;
+    case kRdbl:
+      return len >= 2 && len <= 65;
+    default:
+      return len >= 1 && len <= 65;
+  }
+}
+
 struct Operands {
   Num x, y, m;
   int x_words = 0;  // words of X placed in the store
@@ -370,6 +386,10 @@ struct Operands {
 Expect reference(const Request& req, const Operands& v) {
   Expect e;
   int len = req.len;
+  if (!legal_len(req.op, len)) {
+    e.det = true;
+    return e;
+  }
   switch (req.op) {
     case kCheck: {
       Num x = v.x;
@@ -450,6 +470,7 @@ Expect reference(const Request& req, const Operands& v) {
 uint64_t expected_cycles(const Request& req) {
   uint64_t len = static_cast<uint64_t>(req.len);
   uint64_t arg = static_cast<uint64_t>(req.arg);
+  if (!legal_len(req.op, req.len)) return 2;
   switch (req.op) {
     case kCheck:
       return len + 9;
@@ -511,6 +532,7 @@ void prepare(Bench& bench, Rng& rng, const Request& req, const Operands& v) {
 
 std::vector<std::pair<uint32_t, int>> read_ranges(const Request& req) {
   int len = req.len;
+  if (!legal_len(req.op, len)) return {};
   switch (req.op) {
     case kCheck:
     case kCopy:
@@ -841,6 +863,23 @@ void test_undefined(Suite& suite, Bench& bench, Rng& rng) {
     one(bench, rng, req, v, "undefined", false);
   }
   report(suite, bench, "undefined_op");
+
+  // lengths outside each operation's range: refused at once, nothing read or written
+  struct Bad {
+    int op;
+    int len;
+  } bad[] = {{kCheck, 0}, {kCmp, 0},    {kRdbl, 1},  {kRdbl, 66},  {kFinsub, 66}, {kModadd, 0},
+             {kModsub, 80}, {kCopy, 127}, {kRadd, 66}, {kFprep, 0}, {kFold, 66},   {kFold, 127}};
+  for (const Bad& b : bad) {
+    Request req;
+    req.op = b.op;
+    req.len = b.len;
+    bench.set_grants(100, rng());
+    Operands v;
+    v.m = Num(7);
+    one(bench, rng, req, v, "bad_length", true);
+  }
+  report(suite, bench, "bad_length");
 }
 
 // A flipped register never gives a wrong result without a detection, and most
