@@ -109,25 +109,6 @@ module ozp_aux_alu (
     end
   endfunction
 
-  function [6:0] bit_length;
-    input [WW-1:0] w;
-    integer i;
-    begin
-      bit_length = 7'd0;
-      for (i = 0; i < WW; i = i + 1) begin
-        if (w[i]) bit_length = i[6:0] + 7'd1;
-      end
-    end
-  endfunction
-
-  // Every bit below the top set bit is set
-  function low_ones;
-    input [WW-1:0] w;
-    begin
-      low_ones = ((w >> 1) & ~w) == {WW{1'b0}};
-    end
-  endfunction
-
   function res_equal;
     input [RES_W-1:0] a;
     input [RES_W-1:0] b;
@@ -285,25 +266,10 @@ module ozp_aux_alu (
   wire [        95:0] mul_product;
   wire [      WW-1:0] mul_a_held;
 
-  // FPREP, per M word and then over the pass
-  reg                 fpw_valid_reg;
-  reg  [   CNT_W-1:0] fpw_word_reg;
-  reg                 fpw_nonzero_reg;
-  reg                 fpw_ones_reg;
-  reg                 fpw_low_ones_reg;
-  reg                 fpw_first_ok_reg;  // word 0 under a longer top word
-  reg                 fpw_first_fits_reg;  // word 0 as the top word
-  reg  [         6:0] fpw_length_reg;
-  reg  [      WW-1:0] fp_neg_reg;  // -M[0] mod 2^64
-  reg  [   CNT_W-1:0] fp_top_reg;
-  reg  [         6:0] fp_top_length_reg;
-  reg                 fp_prefix_reg;
-  reg                 fp_fits_reg;
-  reg  [      KW-1:0] fp_k_reg;
-  reg  [      WW-1:0] fp_c_reg;
-  reg                 fp_c_fits_reg;
-  reg  [         6:0] fp_m_reg;
-  reg                 foldok_reg;
+  // FPREP
+  wire [      KW-1:0] fp_k;
+  wire [      WW-1:0] fp_c;
+  wire                fp_foldok;
 
   // FOLD
   reg  [OFFSET_W-1:0] fold_y_base_reg;  // Y - 2 len
@@ -793,77 +759,19 @@ module ozp_aux_alu (
   end
 
   // FPREP
-  // Per word: its bit length and whether it has the shape that 2^k - M < 2^32
-  // needs. Over the pass: the top nonzero word, and the run of ones below it.
-  always @(posedge clk) begin
-    if (!rst_n || wipe) begin
-      fpw_valid_reg      <= 1'b0;
-      fpw_word_reg       <= {CNT_W{1'b0}};
-      fpw_nonzero_reg    <= 1'b0;
-      fpw_ones_reg       <= 1'b0;
-      fpw_low_ones_reg   <= 1'b0;
-      fpw_first_ok_reg   <= 1'b0;
-      fpw_first_fits_reg <= 1'b0;
-      fpw_length_reg     <= 7'd0;
-      fp_neg_reg         <= {WW{1'b0}};
-    end else begin
-      fpw_valid_reg <= tup_valid_reg && op_fprep;
-      if (tup_valid_reg && op_fprep) begin
-        fpw_word_reg <= tup_word_reg;
-        fpw_nonzero_reg <= (tup_m_reg != {WW{1'b0}});
-        fpw_ones_reg <= (tup_m_reg == {WW{1'b1}});
-        fpw_low_ones_reg <= low_ones(tup_m_reg);
-        fpw_first_ok_reg <= (tup_m_reg[WW-1:32] == 32'hffff_ffff) && (tup_m_reg[31:0] != 32'd0);
-        fpw_first_fits_reg <= (tup_m_reg[WW-1:32] == 32'd0) || (low_ones(
-            {32'd0, tup_m_reg[WW-1:32]}
-        ) && (tup_m_reg[31:0] != 32'd0));
-        fpw_length_reg <= bit_length(tup_m_reg);
-        if (tup_first) fp_neg_reg <= ~tup_m_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || wipe) begin
-      fp_top_reg        <= {CNT_W{1'b0}};
-      fp_top_length_reg <= 7'd0;
-      fp_prefix_reg     <= 1'b0;
-      fp_fits_reg       <= 1'b0;
-    end else if (fpw_valid_reg) begin
-      if (fpw_word_reg == {CNT_W{1'b0}}) begin
-        fp_top_reg        <= {CNT_W{1'b0}};
-        fp_top_length_reg <= fpw_length_reg;
-        fp_prefix_reg     <= fpw_first_ok_reg;
-        fp_fits_reg       <= fpw_first_fits_reg;
-      end else begin
-        fp_prefix_reg <= fp_prefix_reg && fpw_ones_reg;
-        if (fpw_nonzero_reg) begin
-          fp_top_reg        <= fpw_word_reg;
-          fp_top_length_reg <= fpw_length_reg;
-          fp_fits_reg       <= fp_prefix_reg && fpw_low_ones_reg;
-        end
-      end
-    end
-  end
-
-  // k, then c = -M[0] mod 2^min(k, 64), then m and the FOLDOK rule
-  always @(posedge clk) begin
-    if (!rst_n || wipe) begin
-      fp_k_reg      <= {KW{1'b0}};
-      fp_c_reg      <= {WW{1'b0}};
-      fp_c_fits_reg <= 1'b0;
-      fp_m_reg      <= 7'd0;
-      foldok_reg    <= 1'b0;
-    end else if (op_fprep) begin
-      fp_k_reg <= {fp_top_reg[KW-7:0], 6'd0} + {{(KW - 7) {1'b0}}, fp_top_length_reg};
-      if ((fp_top_reg != {CNT_W{1'b0}}) || fp_top_length_reg[6]) fp_c_reg <= fp_neg_reg;
-      else fp_c_reg <= fp_neg_reg & ~({WW{1'b1}} << fp_top_length_reg[5:0]);
-      fp_c_fits_reg <= fp_fits_reg;
-      fp_m_reg <= bit_length({32'd0, fp_c_reg[31:0]});
-      foldok_reg <= fp_c_fits_reg && (fp_c_reg[WW-1:32] == 32'd0)
-          && (fp_k_reg >= {{(KW - 8) {1'b0}}, fp_m_reg, 1'b0} + 14'd2);
-    end
-  end
+  ozp_alu_fprep u_fprep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wipe      (wipe),
+      .enable    (op_fprep),
+      .word_valid(tup_valid_reg && op_fprep),
+      .word_index(tup_word_reg),
+      .word_first(tup_first),
+      .m_word    (tup_m_reg),
+      .k         (fp_k),
+      .c         (fp_c),
+      .foldok    (fp_foldok)
+  );
 
   // FOLD
   always @(posedge clk) begin
@@ -939,7 +847,7 @@ module ozp_aux_alu (
     end else if (op_fprep && (state_reg == ST_DRAIN) && (drain_reg >= DRAIN_FPREP_C)) begin
       buf_wr_en   = 1'b1;
       buf_wr_addr = {{(BUF_AW - 1) {1'b0}}, (drain_reg == DRAIN_LAST)};
-      buf_wr_data = (drain_reg == DRAIN_LAST) ? {{(WW - KW) {1'b0}}, fp_k_reg} : fp_c_reg;
+      buf_wr_data = (drain_reg == DRAIN_LAST) ? {{(WW - KW) {1'b0}}, fp_k} : fp_c;
     end else if (sb_valid_reg) begin
       buf_wr_en   = 1'b1;
       buf_wr_addr = sb_word_reg;
@@ -1103,7 +1011,7 @@ module ozp_aux_alu (
   assign rsp_flags[`OZP_AF_SMALL] = op_check && flag_low_small_reg && flag_high_zero_reg;
   assign rsp_flags[`OZP_AF_LT] = op_cmp && supported && !carry1_reg;
   assign rsp_flags[`OZP_AF_EQ] = op_cmp && flag_eq_reg;
-  assign rsp_flags[`OZP_AF_FOLDOK] = op_fprep && foldok_reg;
+  assign rsp_flags[`OZP_AF_FOLDOK] = op_fprep && fp_foldok;
 
   assign rsp_flags[`OZP_AF_W-1:`OZP_AF_FOLDOK+1] = {(`OZP_AF_W - `OZP_AF_FOLDOK - 1) {1'b0}};
 

@@ -82,3 +82,18 @@ module ozp_alu_fold (
     output wire        range_bad
 );
 endmodule
+
+module ozp_alu_fprep (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        wipe,
+    input  wire        enable,
+    input  wire        word_valid,
+    input  wire [ 7:0] word_index,
+    input  wire        word_first,
+    input  wire [63:0] m_word,
+    output wire [13:0] k,
+    output wire [63:0] c,
+    output wire        foldok
+);
+endmodule

@@ -116,6 +116,9 @@ module m21_miter (
     assume (u_gold.out_count == u_gate.out_count);
     assume (u_gold.mul_product == u_gate.mul_product);
     assume (u_gold.mul_a_held == u_gate.mul_a_held);
+    assume (u_gold.fp_k == u_gate.fp_k);
+    assume (u_gold.fp_c == u_gate.fp_c);
+    assume (u_gold.fp_foldok == u_gate.fp_foldok);
     assume (u_gold.np_done == u_gate.np_done);
     assume (u_gold.np_result == u_gate.np_result);
     assume (u_gold.np_mul_a == u_gate.np_mul_a);
@@ -151,6 +154,8 @@ module m21_miter (
       assert (u_gold.np_run == u_gate.np_run);
       assert (u_gold.wipe == u_gate.wipe);
       assert (u_gold.fold_start == u_gate.fold_start);
+      assert (u_gold.op_fprep == u_gate.op_fprep);
+      assert (u_gold.tup_first == u_gate.tup_first);
       // the fold engine samples len, c and k only at start
       assert (!u_gold.fold_start || (u_gold.len_reg == u_gate.len_reg));
     end
@@ -229,24 +234,6 @@ module m21_miter (
       assert (u_gold.buf_wr_addr_reg == u_gate.buf_wr_addr_reg);
       assert (u_gold.buf_wr_data_reg == u_gate.buf_wr_data_reg);
       assert (u_gold.np_written_reg == u_gate.np_written_reg);
-      assert (u_gold.fpw_valid_reg == u_gate.fpw_valid_reg);
-      assert (u_gold.fpw_word_reg == u_gate.fpw_word_reg);
-      assert (u_gold.fpw_nonzero_reg == u_gate.fpw_nonzero_reg);
-      assert (u_gold.fpw_ones_reg == u_gate.fpw_ones_reg);
-      assert (u_gold.fpw_low_ones_reg == u_gate.fpw_low_ones_reg);
-      assert (u_gold.fpw_first_ok_reg == u_gate.fpw_first_ok_reg);
-      assert (u_gold.fpw_first_fits_reg == u_gate.fpw_first_fits_reg);
-      assert (u_gold.fpw_length_reg == u_gate.fpw_length_reg);
-      assert (u_gold.fp_neg_reg == u_gate.fp_neg_reg);
-      assert (u_gold.fp_top_reg == u_gate.fp_top_reg);
-      assert (u_gold.fp_top_length_reg == u_gate.fp_top_length_reg);
-      assert (u_gold.fp_prefix_reg == u_gate.fp_prefix_reg);
-      assert (u_gold.fp_fits_reg == u_gate.fp_fits_reg);
-      assert (u_gold.fp_k_reg == u_gate.fp_k_reg);
-      assert (u_gold.fp_c_reg == u_gate.fp_c_reg);
-      assert (u_gold.fp_c_fits_reg == u_gate.fp_c_fits_reg);
-      assert (u_gold.fp_m_reg == u_gate.fp_m_reg);
-      assert (u_gold.foldok_reg == u_gate.foldok_reg);
       assert (u_gold.fold_y_base_reg == u_gate.fold_y_base_reg);
       assert (u_gold.fold_c_reg == u_gate.fold_c_reg);
       assert (u_gold.fold_k_reg == u_gate.fold_k_reg);
