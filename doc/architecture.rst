@@ -589,7 +589,7 @@ result from the buffer to the store in a write pass.
   pass copies, so the choice costs no time.
 * RDBL runs ``arg`` + 1 passes over M, each one doubling of the value held in
   the buffer. NPRIME runs five Newton steps x ← x(2 − M[0]·x) on the multiplier.
-* FPREP keeps, per word of M, its bit length and whether its low bits are all
+* FPREP (``ozp_alu_fprep``) keeps, per word of M, its bit length and whether its low bits are all
   ones, and over the pass the top nonzero word and the run of all-ones words
   below it. c, k and FOLDOK follow in three register stages during the drain,
   and c and k are written to buffer words 0 and 1.
