@@ -40,7 +40,8 @@ module ozp_alu_mul (
     input  wire        rst_n,
     input  wire [63:0] a,
     input  wire [31:0] b,
-    output wire [95:0] product
+    output wire [95:0] product,
+    output wire [63:0] a_held
 );
 endmodule
 
@@ -76,7 +77,23 @@ module ozp_alu_fold (
     output wire [63:0] mul_a,
     output wire [31:0] mul_b,
     input  wire [95:0] mul_product,
+    input  wire [63:0] mul_a_held,
     output wire [15:0] qm_res,
     output wire        range_bad
+);
+endmodule
+
+module ozp_alu_fprep (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        wipe,
+    input  wire        enable,
+    input  wire        word_valid,
+    input  wire [ 7:0] word_index,
+    input  wire        word_first,
+    input  wire [63:0] m_word,
+    output wire [13:0] k,
+    output wire [63:0] c,
+    output wire        foldok
 );
 endmodule
