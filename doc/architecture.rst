@@ -205,8 +205,10 @@ been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det``. The detection bit is
 set when the residue check of a written result fails, when a FOLD result is out
 of range, and for an undefined ``op`` or a ``len`` outside the operation's range
 in the cycle table below. The last two are answered two cycles after the
-handshake without any store access. A result with ``alu_rsp_det`` set must not
-be used. Every operation takes a time that depends only on ``op``, ``len`` and
+handshake without any store access. ``alu_rsp_det_range`` is set with it when
+the detection is the FOLD range check and the residue check passed, so the fault
+manager reports FAULT_RANGE for it and FAULT_RESIDUE for every other ALU
+detection. A result with ``alu_rsp_det`` set must not be used. Every operation takes a time that depends only on ``op``, ``len`` and
 ``arg``, apart from store arbitration, never on the operand values.
 
 After an operation that writes a result, the working buffer and the operand
@@ -261,7 +263,7 @@ FOLD takes M = 2^k − c, and k must be below 64 ``len`` for 2M to fit the
 result. The range check of FOLD fails when the three-fold value is not below 2M
 or has a bit at or above 64 ``len``, when the first fold leaves a bit at or above
 64(``len`` + 1), and when Y[0] ≥ 2^32 or Y[1] ≥ 2^14. A range failure is reported
-on ``alu_rsp_det`` like a residue failure, and the result must not be used.
+on ``alu_rsp_det`` with ``alu_rsp_det_range``, and the result must not be used.
 
 Lengths and cycle counts
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -20,6 +20,7 @@ module ozp_aux_alu (
     output wire [    `OZP_CTX_W-1:0] rsp_ctx,
     output wire [     `OZP_AF_W-1:0] rsp_flags,
     output wire                      rsp_det,
+    output wire                      rsp_det_range,  // the detection is the FOLD range check
     // store port
     output wire                      sreq_valid,
     input  wire                      sreq_ready,
@@ -1002,8 +1003,10 @@ module ozp_aux_alu (
   assign rsp_valid = (state_reg == ST_RESP);
   assign rsp_ctx = ctx_reg;
 
-  // A folded value at or above 2M is a detection like a residue mismatch
+  // A folded value at or above 2M is a range detection. A residue mismatch in
+  // the same operation takes precedence, as in the array.
   assign rsp_det = det_reg || !supported || (op_fold && (fold_range_bad || fold_arg_bad_reg));
+  assign rsp_det_range = op_fold && fold_range_bad && !det_reg;
 
   assign rsp_flags[`OZP_AF_ZERO] = op_check && flag_zero_reg;
   assign rsp_flags[`OZP_AF_ODD] = op_check && flag_odd_reg;

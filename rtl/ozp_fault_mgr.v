@@ -20,6 +20,7 @@ module ozp_fault_mgr (
     input  wire [         2*`OZP_NUM_SLOT-1:0] arr_det_code,
     input  wire [`OZP_NUM_SLOT*`OZP_CTX_W-1:0] arr_slot_ctx,
     input  wire                                alu_det_valid,
+    input  wire                                alu_det_range,
     input  wire [              `OZP_CTX_W-1:0] alu_det_ctx,
     input  wire [            `OZP_NUM_CTX-1:0] det_verify,
     // watchdog
@@ -71,8 +72,8 @@ module ozp_fault_mgr (
   // DETECTION DECODE
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
-      det_range[c]   = 1'b0;
-      det_residue[c] = alu_det_valid && (alu_det_ctx == c[CW-1:0]);
+      det_range[c]   = alu_det_valid && alu_det_range && (alu_det_ctx == c[CW-1:0]);
+      det_residue[c] = alu_det_valid && !alu_det_range && (alu_det_ctx == c[CW-1:0]);
       for (s = 0; s < NS; s = s + 1) begin
         if (arr_det_valid[s] && (arr_slot_ctx[s*CW+:CW] == c[CW-1:0])) begin
           if (arr_det_code[s*2+:2] == `OZP_DET_RANGE) begin

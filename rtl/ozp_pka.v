@@ -191,6 +191,7 @@ module ozp_pka #(
   wire [    `OZP_CTX_W-1:0] alu_rsp_ctx;
   wire [     `OZP_AF_W-1:0] alu_rsp_flags;
   wire                      alu_rsp_det;
+  wire                      alu_rsp_det_range;
 
   // MONTGOMERY ARRAY
   wire [            NS-1:0] arr_cmd_valid;
@@ -476,30 +477,31 @@ module ozp_pka #(
 
   // AUXILIARY ALU
   ozp_aux_alu u_aux_alu (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_valid (alu_req_valid),
-      .req_ready (alu_req_ready),
-      .req_op    (alu_req_op),
-      .req_ctx   (alu_req_ctx),
-      .req_len   (alu_req_len),
-      .req_arg   (alu_req_arg),
-      .req_x     (alu_req_x),
-      .req_y     (alu_req_y),
-      .req_m     (alu_req_m),
-      .req_dst   (alu_req_dst),
-      .rsp_valid (alu_rsp_valid),
-      .rsp_ctx   (alu_rsp_ctx),
-      .rsp_flags (alu_rsp_flags),
-      .rsp_det   (alu_rsp_det),
-      .sreq_valid(sp_req_valid[`OZP_SP_ALU]),
-      .sreq_ready(sp_req_ready[`OZP_SP_ALU]),
-      .sreq_write(sp_req_write[`OZP_SP_ALU]),
-      .sreq_addr (sp_req_addr[`OZP_SP_ALU*SA+:SA]),
-      .sreq_wdata(sp_req_wdata[`OZP_SP_ALU*WW+:WW]),
-      .srsp_valid(sp_rsp_valid[`OZP_SP_ALU]),
-      .srsp_data (sp_rsp_data[`OZP_SP_ALU*WW+:WW]),
-      .srsp_ded  (sp_rsp_ded[`OZP_SP_ALU])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (alu_req_valid),
+      .req_ready    (alu_req_ready),
+      .req_op       (alu_req_op),
+      .req_ctx      (alu_req_ctx),
+      .req_len      (alu_req_len),
+      .req_arg      (alu_req_arg),
+      .req_x        (alu_req_x),
+      .req_y        (alu_req_y),
+      .req_m        (alu_req_m),
+      .req_dst      (alu_req_dst),
+      .rsp_valid    (alu_rsp_valid),
+      .rsp_ctx      (alu_rsp_ctx),
+      .rsp_flags    (alu_rsp_flags),
+      .rsp_det      (alu_rsp_det),
+      .rsp_det_range(alu_rsp_det_range),
+      .sreq_valid   (sp_req_valid[`OZP_SP_ALU]),
+      .sreq_ready   (sp_req_ready[`OZP_SP_ALU]),
+      .sreq_write   (sp_req_write[`OZP_SP_ALU]),
+      .sreq_addr    (sp_req_addr[`OZP_SP_ALU*SA+:SA]),
+      .sreq_wdata   (sp_req_wdata[`OZP_SP_ALU*WW+:WW]),
+      .srsp_valid   (sp_rsp_valid[`OZP_SP_ALU]),
+      .srsp_data    (sp_rsp_data[`OZP_SP_ALU*WW+:WW]),
+      .srsp_ded     (sp_rsp_ded[`OZP_SP_ALU])
   );
 
   // EXPONENT SEQUENCER
@@ -595,6 +597,7 @@ module ozp_pka #(
       .arr_det_code  (arr_det_code),
       .arr_slot_ctx  (arr_slot_ctx),
       .alu_det_valid (alu_rsp_valid & alu_rsp_det),
+      .alu_det_range (alu_rsp_det_range),
       .alu_det_ctx   (alu_rsp_ctx),
       .det_verify    (seq_det_verify),
       .cfg_wd_allow  (cfg_wd_allow),
