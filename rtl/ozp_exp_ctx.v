@@ -25,10 +25,10 @@ module ozp_exp_ctx #(
 
     // OPERAND LOADS
     output wire                    ld_req,
-    output reg  [ `OZP_AXI_AW-1:0] ld_haddr,
-    output reg  [             9:0] ld_bytes,
-    output reg  [`OZP_SADDR_W-1:0] ld_dst,
-    output reg  [  `OZP_LEN_W-1:0] ld_words,
+    output wire [ `OZP_AXI_AW-1:0] ld_haddr,
+    output wire [             9:0] ld_bytes,
+    output wire [`OZP_SADDR_W-1:0] ld_dst,
+    output wire [  `OZP_LEN_W-1:0] ld_words,
     input  wire                    ld_taken,
     input  wire                    ld_rsp,
     input  wire                    ld_rsp_err,
@@ -127,7 +127,6 @@ module ozp_exp_ctx #(
   localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
   localparam [SW-1:0] A_EXP = {CTX, 1'b0, `OZP_RG_EXP};
   localparam [SW-1:0] A_EXP_Y = {CTX, 1'b1, `OZP_RG_EXP};
-  localparam [SW-1:0] A_FOLD_CK = {CTX, 1'b0, 11'h422};
   localparam [SW-1:0] A_FOLD_ACC = {CTX, 1'b0, 11'h430};
   localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
   localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
@@ -137,18 +136,10 @@ module ozp_exp_ctx #(
   localparam [SW-1:0] A_TMP2 = {CTX, 1'b0, `OZP_RG_TMP2};
 
   // CRT operand places, as in the region map
-  localparam [SW-1:0] A_P = {CTX, 1'b0, `OZP_RG_MOD};
   localparam [SW-1:0] A_Q = {CTX, 1'b1, `OZP_RG_MOD};
-  localparam [SW-1:0] A_DP = {CTX, 1'b0, `OZP_RG_EXP};
   localparam [SW-1:0] A_DQ = {CTX, 1'b1, `OZP_RG_EXP};
-  localparam [SW-1:0] A_R2P = {CTX, 1'b0, `OZP_RG_RSQ};
   localparam [SW-1:0] A_R2Q = {CTX, 1'b1, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_N = {CTX, 1'b0, `OZP_RG_BASE};
-  localparam [SW-1:0] A_E = {CTX, 1'b1, `OZP_RG_BASE};
-  localparam [SW-1:0] A_C = {CTX, 1'b0, `OZP_RG_TMP0};
-  localparam [SW-1:0] A_R2N = {CTX, 1'b1, `OZP_RG_TMP0};
   localparam [SW-1:0] A_M = {CTX, 1'b1, `OZP_RG_TMP1};
-  localparam [SW-1:0] A_QINV = {CTX, 1'b0, `OZP_RG_TMP2};
 
   reg [4:0] state_reg;
   reg [7:0] status_reg;
@@ -227,18 +218,21 @@ module ozp_exp_ctx #(
   reg fold_bad_reg;
   reg verify_fail_reg;
 
-  reg [7:0] check_status;
-  reg run_check;
-  reg size_bad;
-  reg opcode_bad;
-  reg window_bad;
-  reg ld_enable;
-  reg ld_last;
-  reg check_last;
-  reg check_exponent;
+  wire [7:0] check_status;
+  wire run_check;
+  wire window_bad;
+  wire ld_enable;
+  wire ld_last;
+  wire check_last;
+  wire check_exponent;
+  wire [`OZP_ALU_OP_W-1:0] chk_op;
+  wire [LW-1:0] chk_len;
+  wire [`OZP_ALU_ARG_W-1:0] chk_arg;
+  wire [SW-1:0] chk_x;
+  wire [SW-1:0] chk_m;
+  wire [SW-1:0] chk_dst;
 
   wire eval_ok;
-  wire check_last_plain;  // index of FPREP, after the checks and NPRIME
   wire bound_done;
   wire [31:0] bound_value;
   wire [POS_W-1:0] top_index;
@@ -334,45 +328,6 @@ module ozp_exp_ctx #(
   // The tag goes back through the ring manager.
   wire unused_desc = ^{job_desc[`OZP_D_TAG], alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1]};
 
-  // DESCRIPTOR CHECKS 1 AND 2
-  always @(*) begin
-    opcode_bad = (opcode_reg == 8'd0) || (opcode_reg > `OZP_OP_MODMUL) ||
-        ((flags_reg & ~`OZP_FLAG_MASK) != 8'd0) ||
-        ((opcode_reg == `OZP_OP_CRT) && flags_reg[`OZP_FLAG_FOLD]) || reserved_reg;
-    window_bad = (window_field_reg == 8'd0) || (window_field_reg > `OZP_MAX_WIN);
-    case (opcode_reg)
-      `OZP_OP_MODEXP: begin
-        size_bad = (n_words_reg == 16'd0) || (n_words_reg > `OZP_MAX_S) ||
-            (x_bits_reg == 16'd0) || (x_bits_reg > `OZP_MAX_BITS);
-      end
-      `OZP_OP_MULTIEXP: begin
-        size_bad = (n_words_reg == 16'd0) || (n_words_reg > `OZP_MAX_S) ||
-            (x_bits_reg == 16'd0) || (x_bits_reg > `OZP_MAX_BITS) ||
-            (y_bits_reg == 16'd0) || (y_bits_reg > `OZP_MAX_BITS);
-      end
-      `OZP_OP_MODMUL: begin
-        size_bad = (n_words_reg == 16'd0) || (n_words_reg > `OZP_MAX_S);
-      end
-      default: begin
-        size_bad = (p_words_reg == 16'd0) || (p_words_reg > `OZP_MAX_HALF) ||
-            (q_words_reg == 16'd0) || (q_words_reg > `OZP_MAX_HALF) ||
-            ((n_words_reg != p_words_reg + q_words_reg) &&
-             (n_words_reg != p_words_reg + q_words_reg - 16'd1)) ||
-            (e_bits_reg == 16'd0) || (e_bits_reg > `OZP_MAX_BITS);
-      end
-    endcase
-
-    run_check = 1'b0;
-    if (opcode_bad) begin
-      check_status = `OZP_ST_BAD_OPCODE;
-    end else if (window_bad || size_bad) begin
-      check_status = `OZP_ST_BAD_SIZE;
-    end else begin
-      check_status = `OZP_ST_OK;
-      run_check    = 1'b1;
-    end
-  end
-
   // L = t 2^v with t odd, for N, p and q
   assign len_n_field = n_words_reg[LW-1:0] + 1'b1;
   assign len_p_field = p_words_reg[LW-1:0] + 1'b1;
@@ -438,124 +393,72 @@ module ozp_exp_ctx #(
       .chunks_g   (chunks_g)
   );
 
-  // LOAD REQUESTS
-  always @(*) begin
-    ld_haddr  = ptr_n_reg;
-    ld_bytes  = {words_reg, 3'd0};
-    ld_dst    = A_MOD;
-    ld_words  = len_reg;
-    ld_enable = 1'b1;
-    if (crt_reg) begin
-      case (ld_index_reg)
-        4'd0: begin
-          ld_haddr = ptr_p_reg;
-          ld_bytes = {p_len_reg - 1'b1, 3'd0};
-          ld_dst   = A_P;
-          ld_words = p_len_reg;
-        end
-        4'd1: begin
-          ld_haddr = ptr_q_reg;
-          ld_bytes = {q_len_reg - 1'b1, 3'd0};
-          ld_dst   = A_Q;
-          ld_words = q_len_reg;
-        end
-        4'd2: begin
-          ld_haddr = ptr_x_reg;
-          ld_bytes = {p_len_reg - 1'b1, 3'd0};
-          ld_dst   = A_DP;
-          ld_words = p_len_reg - 1'b1;
-        end
-        4'd3: begin
-          ld_haddr = ptr_y_reg;
-          ld_bytes = {q_len_reg - 1'b1, 3'd0};
-          ld_dst   = A_DQ;
-          ld_words = q_len_reg - 1'b1;
-        end
-        4'd4: begin
-          ld_haddr = ptr_qinv_reg;
-          ld_bytes = {p_len_reg - 1'b1, 3'd0};
-          ld_dst   = A_QINV;
-          ld_words = p_len_reg;
-        end
-        4'd5: begin
-          ld_haddr = ptr_n_reg;
-          ld_dst   = A_N;
-        end
-        4'd6: begin
-          ld_haddr = ptr_a_reg;
-          ld_dst   = A_C;
-        end
-        4'd7: begin
-          ld_haddr = ptr_e_reg;
-          ld_bytes = e_bytes_reg;
-          ld_dst   = A_E;
-          ld_words = e_words_reg;
-        end
-        4'd8: begin
-          ld_haddr  = ptr_r2p_reg;
-          ld_bytes  = {p_len_reg - 1'b1, 3'd0};
-          ld_dst    = A_R2P;
-          ld_words  = p_len_reg;
-          ld_enable = r2p_reg;
-        end
-        4'd9: begin
-          ld_haddr  = ptr_r2q_reg;
-          ld_bytes  = {q_len_reg - 1'b1, 3'd0};
-          ld_dst    = A_R2Q;
-          ld_words  = q_len_reg;
-          ld_enable = r2q_reg;
-        end
-        default: begin
-          ld_haddr  = ptr_r2n_reg;
-          ld_dst    = A_R2N;
-          ld_enable = r2n_reg;
-        end
-      endcase
-      ld_last = (ld_index_reg == 4'd10);
-    end else begin
-      case (ld_index_reg)
-        4'd1: begin
-          ld_haddr = ptr_a_reg;
-          ld_dst   = A_BASE_A;
-        end
-        4'd2: begin
-          if (modexp_reg) begin
-            ld_haddr = ptr_x_reg;
-            ld_bytes = x_bytes_reg;
-            ld_dst   = A_EXP;
-            ld_words = x_words_reg;
-          end else begin
-            ld_haddr = ptr_b_reg;
-            ld_dst   = A_BASE_B;
-          end
-        end
-        4'd3: begin
-          // X of MULTIEXP after B
-          ld_haddr  = ptr_x_reg;
-          ld_bytes  = x_bytes_reg;
-          ld_dst    = A_EXP;
-          ld_words  = x_words_reg;
-          ld_enable = multi_reg;
-        end
-        4'd4: begin
-          ld_haddr  = ptr_y_reg;
-          ld_bytes  = y_bytes_reg;
-          ld_dst    = A_EXP_Y;
-          ld_words  = y_words_reg;
-          ld_enable = multi_reg;
-        end
-        4'd5: begin
-          ld_haddr  = ptr_r2n_reg;
-          ld_dst    = A_RSQ;
-          ld_enable = r2n_reg;
-        end
-        default: begin
-          ld_haddr = ptr_n_reg;
-        end
-      endcase
-      ld_last = (ld_index_reg == 4'd5);
-    end
-  end
+  // DESCRIPTOR, LOAD AND CHECK LISTS
+  ozp_exp_args #(
+      .CTX(CTX)
+  ) u_args (
+      .opcode        (opcode_reg),
+      .flags         (flags_reg),
+      .window_field  (window_field_reg),
+      .n_words       (n_words_reg),
+      .p_words       (p_words_reg),
+      .q_words       (q_words_reg),
+      .x_bits        (x_bits_reg),
+      .y_bits        (y_bits_reg),
+      .e_bits        (e_bits_reg),
+      .reserved      (reserved_reg),
+      .check_status  (check_status),
+      .run_check     (run_check),
+      .window_bad    (window_bad),
+      .modexp        (modexp_reg),
+      .multi         (multi_reg),
+      .crt           (crt_reg),
+      .fold          (fold_reg),
+      .r2n           (r2n_reg),
+      .r2p           (r2p_reg),
+      .r2q           (r2q_reg),
+      .words         (words_reg),
+      .len           (len_reg),
+      .p_len         (p_len_reg),
+      .q_len         (q_len_reg),
+      .x_words       (x_words_reg),
+      .x_bytes       (x_bytes_reg),
+      .x_exp_bits    (x_exp_bits_reg[5:0]),
+      .y_words       (y_words_reg),
+      .y_bytes       (y_bytes_reg),
+      .y_len         (y_len_reg[5:0]),
+      .e_words       (e_words_reg),
+      .e_bytes       (e_bytes_reg),
+      .e_len         (e_len_reg[5:0]),
+      .ptr_n         (ptr_n_reg),
+      .ptr_a         (ptr_a_reg),
+      .ptr_b         (ptr_b_reg),
+      .ptr_x         (ptr_x_reg),
+      .ptr_y         (ptr_y_reg),
+      .ptr_p         (ptr_p_reg),
+      .ptr_q         (ptr_q_reg),
+      .ptr_qinv      (ptr_qinv_reg),
+      .ptr_e         (ptr_e_reg),
+      .ptr_r2n       (ptr_r2n_reg),
+      .ptr_r2p       (ptr_r2p_reg),
+      .ptr_r2q       (ptr_r2q_reg),
+      .ld_index      (ld_index_reg),
+      .ld_haddr      (ld_haddr),
+      .ld_bytes      (ld_bytes),
+      .ld_dst        (ld_dst),
+      .ld_words      (ld_words),
+      .ld_enable     (ld_enable),
+      .ld_last       (ld_last),
+      .alu_index     (alu_index_reg),
+      .chk_op        (chk_op),
+      .chk_len       (chk_len),
+      .chk_arg       (chk_arg),
+      .chk_x         (chk_x),
+      .chk_m         (chk_m),
+      .chk_dst       (chk_dst),
+      .check_last    (check_last),
+      .check_exponent(check_exponent)
+  );
 
   assign ld_req = (state_reg == S_LOAD) & ld_enable & ~fm_stop;
 
@@ -568,8 +471,6 @@ module ozp_exp_ctx #(
     alu_y      = A_MOD;
     alu_m      = A_MOD;
     alu_dst    = A_TMP0;
-    check_last = 1'b0;
-    check_exponent = 1'b0;
     if (state_reg == S_CRT) begin
       alu_op  = crt_alu_op;
       alu_len = crt_alu_len;
@@ -593,107 +494,13 @@ module ozp_exp_ctx #(
       alu_y   = {CTX, fold_alu_y};
       alu_m   = {CTX, fold_alu_m};
       alu_dst = {CTX, fold_alu_dst};
-    end else if (fold_reg && check_last_plain) begin
-      // check 8 after every other check
-      alu_op     = `OZP_ALU_FPREP;
-      alu_dst    = A_FOLD_CK;
-      check_last = 1'b1;
-    end else if (crt_reg) begin
-      // N, p and q, then dp, dq and e, then c < N
-      check_last = (alu_index_reg == 3'd6);
-      case (alu_index_reg)
-        3'd0: begin
-          alu_len = words_reg;
-          alu_x   = A_N;
-        end
-        3'd1: begin
-          alu_len = p_len_reg - 1'b1;
-          alu_x   = A_P;
-        end
-        3'd2: begin
-          alu_len = q_len_reg - 1'b1;
-          alu_x   = A_Q;
-        end
-        3'd3: begin
-          alu_len        = p_len_reg - 1'b1;
-          alu_x          = A_DP;
-          check_exponent = 1'b1;
-        end
-        3'd4: begin
-          alu_len        = q_len_reg - 1'b1;
-          alu_x          = A_DQ;
-          check_exponent = 1'b1;
-        end
-        3'd5: begin
-          alu_len        = e_words_reg;
-          alu_arg        = {2'd0, e_len_reg[5:0]};
-          alu_x          = A_E;
-          check_exponent = 1'b1;
-        end
-        default: begin
-          alu_op = `OZP_ALU_CMP;
-          alu_x  = A_C;
-          alu_m  = A_N;
-        end
-      endcase
-    end else if (multi_reg) begin
-      // N, X, Y, A < N, B < N, n'
-      check_last = (alu_index_reg == 3'd5) & ~fold_reg;
-      case (alu_index_reg)
-        3'd0: begin
-          alu_len = words_reg;
-        end
-        3'd1: begin
-          alu_len        = x_words_reg;
-          alu_arg        = {2'd0, x_exp_bits_reg[5:0]};
-          alu_x          = A_EXP;
-          check_exponent = 1'b1;
-        end
-        3'd2: begin
-          alu_len        = y_words_reg;
-          alu_arg        = {2'd0, y_len_reg[5:0]};
-          alu_x          = A_EXP_Y;
-          check_exponent = 1'b1;
-        end
-        3'd3: begin
-          alu_op = `OZP_ALU_CMP;
-          alu_x  = A_BASE_A;
-        end
-        3'd4: begin
-          alu_op = `OZP_ALU_CMP;
-          alu_x  = A_BASE_B;
-        end
-        default: begin
-          alu_op  = `OZP_ALU_NPRIME;
-          alu_dst = A_NPRIME;
-        end
-      endcase
     end else begin
-      check_last = (alu_index_reg == 3'd3) & ~fold_reg;
-      case (alu_index_reg)
-        3'd0: begin
-          alu_len = words_reg;
-        end
-        3'd1: begin
-          if (modexp_reg) begin
-            alu_len        = x_words_reg;
-            alu_arg        = {2'd0, x_exp_bits_reg[5:0]};
-            alu_x          = A_EXP;
-            check_exponent = 1'b1;
-          end else begin
-            alu_op = `OZP_ALU_CMP;
-            alu_x  = A_BASE_B;
-          end
-        end
-        3'd2: begin
-          alu_op = `OZP_ALU_CMP;
-          alu_x  = A_BASE_A;
-        end
-        default: begin
-          alu_op  = `OZP_ALU_NPRIME;
-          alu_dst = A_NPRIME;
-        end
-      endcase
+      alu_op  = chk_op;
+      alu_len = chk_len;
+      alu_arg = chk_arg;
+      alu_x   = chk_x;
+      alu_m   = chk_m;
+      alu_dst = chk_dst;
     end
   end
 
@@ -972,8 +779,6 @@ module ozp_exp_ctx #(
       .win_rsp      (win_rsp[1]),
       .win_bits     (win_bits)
   );
-
-  assign check_last_plain = (alu_index_reg == (multi_reg ? 3'd6 : 3'd4));
 
   // every argument check passed
   assign eval_ok = ~n_size_bad_reg & ~n_even_reg & ~x_zero_reg & ~base_bad_reg & ~fold_bad_reg;

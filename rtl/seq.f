@@ -1,5 +1,6 @@
 rtl/ozp_exp_seq.v
 rtl/ozp_exp_ctx.v
+rtl/ozp_exp_args.v
 rtl/ozp_exp_crt.v
 rtl/ozp_exp_fold.v
 rtl/ozp_exp_engine.v
