@@ -16,6 +16,7 @@ module ozp_exp_ctx_sva (
     input wire [1:0] slot_req,
     input wire [1:0] eng_drained,
     input wire [1:0] eng_busy,
+    input wire [1:0] eng_go,
     input wire [1:0] cmd_req,
     input wire [1:0] win_req,
     input wire       det_verify,
@@ -41,6 +42,10 @@ module ozp_exp_ctx_sva (
       ld_rsp |-> (ld_count_reg != 4'd0) || (ld_req && ld_taken));
   assert property (@(posedge clk) disable iff (!rst_n) slot_req[0] |-> eng_drained[0]);
   assert property (@(posedge clk) disable iff (!rst_n) slot_req[1] |-> eng_drained[1]);
+
+  // a chain is asked of an engine only while it is idle
+  assert property (@(posedge clk) disable iff (!rst_n) eng_go[0] |-> !eng_busy[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) eng_go[1] |-> !eng_busy[1]);
 
   // a verification mismatch never comes with a release request
   assert property (@(posedge clk) disable iff (!rst_n) det_verify |-> !rel_req);
