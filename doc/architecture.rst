@@ -644,15 +644,17 @@ word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
 number of L_h-word chunks of c. Let K_g = ceil(s_q / L_p), the number of chunks
 of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 
-1. Load p, q, dp, dq, qinv (L_p or L_q words), N and c (L_N words), e
-   (ceil(E_BITS / 64) words) and each R² whose flag is set.
+1. Load p, q and qinv (L_p or L_q words), dp and dq (s_p and s_q words), N
+   and c (L_N words), e (ceil(E_BITS / 64) words) and each R² whose flag is
+   set.
 2. Checks, all of them every time: CHECK N, p and q (len s, s_p, s_q), CHECK
    dp and dq (len s_p, s_q), CHECK e (arg E_BITS mod 64), CMP c < N (len L_N).
    Then NPRIME of p, q and N.
-3. For p and then q, with its R² flag clear: RDBL into 0x380 with arg
-   128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB into
-   RSQ. R² mod p must be below p for the Horner products.
-4. Horner steps for p and then q, giving c·R mod h in table entry 1. The first
+3. Steps 3 and 4 run for p and then for q. With the half's R² flag clear:
+   RDBL into 0x380 with arg 128 + t_h, a chain of m_h = 6 + v_h squarings
+   into 0x3c0, and FINSUB into RSQ. R² mod h must be below h for the Horner
+   products.
+4. Horner steps, giving c·R mod h in table entry 1. The first
    chain is M(c_top, R²). Each later chunk j, from the top down, is a chain of
    M(R², acc) into X and M(c_j, R²) into Y, followed by RADD X + Y. The last
    step writes entry 1. Every chunk is below R and R² below h, so each product
