@@ -901,7 +901,7 @@ The sequencer gives the fault manager this bound at the job's start. It counts
 every product as if each of its rows shared the array with a 65-word row of the
 other slot, serialised on one element:
 
-  bound = Σ P_L·L·(L + 73) + (A_n + D_n)·8(L_N + 8) + 512 C + 4 W_io + 4096
+  bound = Σ P_L·L·(L + 73) + (A_n + D_n)·(32 L_N + 256) + 512 C + 4 W_io + 4096
 
 The sum runs over the product lengths of the job, P_L being the products of
 length L (for CRT, L_p, L_q, L_N and one plain product of length L_b). A_n is
@@ -914,7 +914,9 @@ one per product with FOLD) and W_io the words loaded plus the s words of the
 result. The two halves of a CRT job are counted as if they ran one after the
 other. The fault manager adds WD_ALLOW for every AXI burst of the job. The count
 runs only while the context has work outstanding and none of its chains waits
-for a slot, and it stops while it waits for an ALU grant.
+for a slot, and it stops while it waits for an ALU grant. The ALU term covers
+the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after it and
+a five-cycle bank wait on each of its store accesses.
 
 Budgets
 =======

@@ -242,7 +242,7 @@ module ozp_exp_bound #(
         op_count  = 5'd16;
       end
       STEP_ALU: begin
-        op_mcand  = {22'd0, len_n, 3'd0} + 32'd64;
+        op_mcand  = {20'd0, len_n, 5'd0} + 32'd256;
         op_mplier = alu_units;
         op_count  = 5'd16;
       end
