@@ -496,7 +496,8 @@ accepted c are those below 2^((k − 2)/2), rounded down to a whole bit length
 
 When an R² flag is clear the engine computes that value itself. The supplied
 value must be correct. A wrong supplied R² gives a wrong result or, for CRT, a
-verification fault.
+fault status after the retry (FAULT_VERIFY, or FAULT_RANGE when the value is not
+below its modulus).
 
 Argument checks
 ---------------
