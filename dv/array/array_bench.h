@@ -30,7 +30,11 @@ constexpr int kMaxMessages = 12;
 constexpr int kResponseRows = 8;
 constexpr int kDetRange = 2;
 constexpr int kMaxLen = 65;
-constexpr double kBusyTarget = 0.85;
+constexpr double kBusyTarget17 = 0.965;  // interleaved 17-word CRT halves
+constexpr double kBusyTarget33 = 0.993;  // interleaved 33-word CRT halves
+constexpr double kBoundaryBudget = 4.0;  // cycles a product boundary may add to a chain alone
+constexpr int kBusyShort = 12;           // products per chain, shorter busy run
+constexpr int kBusyLong = 36;            // products per chain, longer busy run
 
 // SIGNAL ACCESS
 inline uint64_t low_mask(int width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }

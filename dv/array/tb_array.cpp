@@ -462,8 +462,9 @@ void test_measure(Suite& suite, Bench& bench) {
   Rng& rng = bench.rng();
 
   // A chain alone advances one row every max(D, L / 8) cycles at eight elements, so the period
-  // of a product there is L max(4, L / 8). The slope over two short lengths separates D from a
-  // fixed bubble per product.
+  // of a product there is L max(4, L / 8), and a product boundary may add at most four cycles
+  // for the first row's operands. The slope over two short lengths separates D from the
+  // fixed part per product.
   int small = kNumPe >= 8 ? 9 : 3;
   int large = kNumPe >= 8 ? 17 : 7;
   double p_small = period_alone(bench, small, 4, 16);
@@ -473,22 +474,33 @@ void test_measure(Suite& suite, Bench& bench) {
          p_small / small, small, p_large / large, large);
   printf("  MEASURE period slope %.2f cycles per row, fixed part %.2f cycles per product\n",
          slope, p_large - slope * large);
+  if (kNumPe == 8 && slope > kSkewBudget + 0.01)
+    bench.fail("row-to-row skew %.2f cycles, above D = %d", slope, kSkewBudget);
   for (int len : {17, 33, 65}) {
     int p2 = len >= 65 ? 6 : 10;
     double period = period_alone(bench, len, 2, p2);
     double ideal = len * std::max(static_cast<double>(kSkewBudget), static_cast<double>(len) / kNumPe);
+    double bound = ideal + kBoundaryBudget;
     printf("  MEASURE L=%d alone: %.1f cycles per product, L max(4, L/%d) = %.1f, bubble %.1f\n",
            len, period, kNumPe, ideal, period - ideal);
-    if (kNumPe == 8 && period > std::ceil(ideal))
-      bench.fail("L=%d chain alone takes %.1f cycles per product, above %.1f", len, period, ideal);
+    if (kNumPe == 8 && period > bound)
+      bench.fail("L=%d chain alone takes %.1f cycles per product, above %.1f", len, period, bound);
   }
   report(suite, bench, "row_rate");
 
   // Busy fraction. A product is 2 L^2 word multiplies and an element does 2 per busy cycle, so the
-  // expected work is L^2 element cycles per product and the fraction is work / (NUM_PE cycles).
-  printf("  MEASURE busy fraction = delta busy_count / (NUM_PE x cycles), work fraction = "
-         "sum of L^2 per product / (NUM_PE x cycles), from first START to last chain_done\n");
-  auto busy_run = [&](const char* name, std::vector<std::pair<int, int>> chains) -> double {
+  // work is L^2 element cycles per product. The steady-state fraction is taken from two runs of
+  // the same chains that differ only in their product count, which leaves out the modulus load,
+  // the first fill and the last write as the product-phase budget does.
+  printf("  MEASURE busy fraction = delta busy_count / (NUM_PE x cycles) from first START to last "
+         "chain_done; steady fraction = the same between two runs of %d and %d products per chain\n",
+         kBusyShort, kBusyLong);
+  struct BusyRun {
+    uint64_t cycles = 0;
+    uint64_t busy = 0;
+    uint64_t work = 0;
+  };
+  auto busy_once = [&](const char* name, const std::vector<std::pair<int, int>>& chains) {
     std::vector<std::shared_ptr<Chain>> all;
     for (size_t s = 0; s < chains.size(); s++) {
       auto chain = squaring_chain(rng, new_modulus(rng, chains[s].first), static_cast<int>(s),
@@ -498,31 +510,58 @@ void test_measure(Suite& suite, Bench& bench) {
     }
     uint64_t busy0 = bench.busy();
     bench.run(chain_budget(all));
-    uint64_t first = ~0ull, last = 0, work = 0;
+    BusyRun run;
+    uint64_t first = ~0ull, last = 0;
     for (auto& c : all) {
+      if (!c->done) bench.fail("%s: chain L=%d did not finish", name, c->len());
       first = std::min(first, c->start_cycle);
       last = std::max(last, c->done_cycle);
-      work += c->work();
+      run.work += c->work();
     }
-    uint64_t cycles = last - first + 1;
-    uint64_t busy = bench.busy() - busy0;
-    double measured = static_cast<double>(busy) / (static_cast<double>(kNumPe) * cycles);
-    double expected = static_cast<double>(work) / (static_cast<double>(kNumPe) * cycles);
-    printf("  MEASURE busy %s: busy fraction %.3f, work fraction %.3f, %llu cycles\n", name,
-           measured, expected, static_cast<unsigned long long>(cycles));
-    if (busy < work)
+    run.cycles = last - first + 1;
+    run.busy = bench.busy() - busy0;
+    if (run.busy < run.work)
       bench.fail("%s: busy_count rose by %llu, below the %llu element cycles of work", name,
-                 static_cast<unsigned long long>(busy), static_cast<unsigned long long>(work));
-    return measured;
+                 static_cast<unsigned long long>(run.busy),
+                 static_cast<unsigned long long>(run.work));
+    return run;
   };
-  int count = kNumPe >= 8 ? 40 : 10;
-  double interleaved = busy_run("two interleaved L=17 chains", {{17, count}, {17, count}});
-  // Two chains fill the elements once 8 D <= L0 + L1, and the block target of 85 % busy
-  // cannot hold if the array alone falls below it.
-  if (kNumPe == 8 && interleaved < kBusyTarget)
-    bench.fail("two interleaved L=17 chains keep the elements %.3f busy, below %.2f", interleaved,
-               kBusyTarget);
-  busy_run("one L=33 chain", {{33, count / 2}});
+  auto busy_run = [&](const char* name, std::vector<int> lengths) -> double {
+    std::vector<std::pair<int, int>> short_chains, long_chains;
+    for (int len : lengths) {
+      short_chains.push_back({len, kBusyShort});
+      long_chains.push_back({len, kBusyLong});
+    }
+    BusyRun one = busy_once(name, short_chains);
+    BusyRun two = busy_once(name, long_chains);
+    double whole = static_cast<double>(two.busy) / (static_cast<double>(kNumPe) * two.cycles);
+    double steady = 0.0;
+    if (two.cycles > one.cycles)
+      steady = static_cast<double>(two.busy - one.busy) /
+               (static_cast<double>(kNumPe) * static_cast<double>(two.cycles - one.cycles));
+    else
+      bench.fail("%s: the longer run took no more cycles than the shorter", name);
+    printf("  MEASURE busy %s: steady fraction %.4f, whole-run fraction %.4f over %llu cycles\n",
+           name, steady, whole, static_cast<unsigned long long>(two.cycles));
+    return steady;
+  };
+
+  // Two chains fill the elements once 8 D <= L0 + L1. The CRT budgets need the interleaved halves
+  // at 96.5 % (17 words) and 99.3 % (33 words).
+  double busy17 = busy_run("two interleaved L=17 chains", {17, 17});
+  if (kNumPe == 8 && busy17 < kBusyTarget17)
+    bench.fail("two interleaved L=17 chains keep the elements %.4f busy, below %.3f", busy17,
+               kBusyTarget17);
+  report(suite, bench, "busy_interleaved_17");
+
+  double busy33 = busy_run("two interleaved L=33 chains", {33, 33});
+  if (kNumPe == 8 && busy33 < kBusyTarget33)
+    bench.fail("two interleaved L=33 chains keep the elements %.4f busy, below %.3f", busy33,
+               kBusyTarget33);
+  report(suite, bench, "busy_interleaved_33");
+
+  busy_run("L=33 chain beside L=17 chain", {33, 17});
+  busy_run("one L=33 chain", {33});
   report(suite, bench, "measure");
 }
 
@@ -554,12 +593,16 @@ void test_checkers(Suite& suite, Bench& bench) {
   report(suite, bench, "checkers_fire");
 }
 
-void run_suite(Suite& suite, Rng& rng, bool full) {
+void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
   Bench bench(suite.context, rng);
   bench.reset(5);
   bench.idle_cycles(300);
   if (bench.slot_free() != 3u) bench.fail("slot_free %u, 300 cycles after reset", bench.slot_free());
   report(suite, bench, "reset");
+  if (measure_only) {
+    test_measure(suite, bench);
+    return;
+  }
 
   test_single(suite, bench, {2, 3, 9, 17, 65});
   test_keep(suite, bench, 5);
@@ -622,11 +665,13 @@ int main(int argc, char** argv) {
   std::string seed = "heron";
   bool full = true;
   bool self_test = false;
+  bool measure_only = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "--seed" && i + 1 < argc) seed = argv[++i];
     if (arg == "--quick") full = false;
     if (arg == "--self-test") self_test = true;
+    if (arg == "--measure-only") measure_only = true;
   }
 
   Suite suite;
@@ -657,7 +702,7 @@ int main(int argc, char** argv) {
 
   if (!self_test) {
     Rng rng(seed_of(seed));
-    run_suite(suite, rng, full);
+    run_suite(suite, rng, full, measure_only);
   }
 
   for (const auto& name : suite.failed_names) printf("failed: %s\n", name.c_str());
