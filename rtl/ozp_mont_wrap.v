@@ -43,7 +43,16 @@ module ozp_mont_wrap #(
   localparam NREQ = NS + 1;
   localparam SRC_WRAP = 2'd0;
   localparam integer PE_COUNT = NUM_PE;
-  localparam [3:0] CHAIN_GAP = 4'd6;  // shift of a chained first row
+  localparam [LW:0] CHAIN_GAP = 6;  // shift of a chained first row
+  localparam [LW:0] MAX_DELAY = 2;  // longest wait of a row that is not queued
+  localparam [LW:0] PICK_DELAY = 2;  // from a pick to its first beat at element 0
+
+  // Output sources, delayed with the beat for its T word
+  localparam OS_NONE = 3'd0;
+  localparam OS_CUT0 = 3'd1;
+  localparam OS_CUT1 = 3'd2;
+  localparam OS_CUT2 = 3'd3;
+  localparam OS_REG = 3'd4;
 
   wire               push;
   wire               desc_valid;
@@ -75,21 +84,38 @@ module ozp_mont_wrap #(
   reg     [     1:0] run_src_reg;
   reg                run_slot_reg;
   reg     [  LW-1:0] run_left_reg;
-  reg                run_short_reg;
-  reg                gap_reg;
 
+  // OCCUPANCY OF THE ENTRY
+  reg     [    LW:0] occ_reg;  // cycles from now with a beat or a required idle cycle
+  reg     [    LW:0] block_reg;  // the same, plus the hold after a shifted round
+  wire    [    LW:0] occ_step;
+  wire    [    LW:0] block_step;
+  wire    [    LW:0] entry_offset;
+  wire    [    LW:0] entry_end;
+  wire               entry_gap;
+
+  // CUT-THROUGH AND SHORT WAITS
   wire               fifo_empty;
   wire               cut_start;
   wire               cut_beat;
   wire    [  LW-1:0] cut_len;
-  wire               pick_ok;
+  wire    [    LW:0] cut_offset;
   reg                cut_active_reg;
   reg     [  LW-1:0] cut_left_reg;
-  reg                cut_short_reg;
-  reg     [     1:0] cut_t_reg;
-  reg                land_short_reg;
-  reg                beat_short_reg;
-  reg                out_short_reg;
+  reg     [     1:0] cut_delay_reg;
+  wire    [     1:0] cut_delay;
+  wire               cut_last;
+
+  reg     [     1:0] line_valid_reg;
+  reg     [     1:0] line_slot_reg;
+  reg     [     1:0] line_first_reg;
+  reg     [     1:0] line_last_reg;
+  reg     [    63:0] line_b_reg     [0:1];
+  reg     [    63:0] line_n_reg     [0:1];
+  reg     [    63:0] line_t_reg     [0:1];
+  reg                line_two_reg;
+  reg     [     2:0] out_src_reg    [0:1];
+  reg     [     2:0] out_src;
 
   wire               issue;
   wire    [     1:0] issue_src;
@@ -114,6 +140,13 @@ module ozp_mont_wrap #(
 
   reg     [    63:0] sel_b;
   reg     [    63:0] sel_n;
+  reg                cut_out_valid;
+  reg                cut_out_slot;
+  reg                cut_out_first;
+  reg                cut_out_last;
+  reg     [    63:0] cut_out_b;
+  reg     [    63:0] cut_out_n;
+  reg     [    63:0] cut_out_t;
   integer            k;
 
   // CHAIN GAPS
@@ -127,6 +160,7 @@ module ozp_mont_wrap #(
   wire               pick_slot;
   wire    [    LW:0] pick_bound;
   wire               pick_shared;
+  wire    [    LW:0] pick_offset;
   wire               entry_valid;
   wire               entry_slot;
   wire    [  LW-1:0] entry_row;
@@ -134,48 +168,72 @@ module ozp_mont_wrap #(
   wire    [  LW-1:0] entry_len;
   wire    [    LW:0] entry_sum;
   wire    [  LW-1:0] entry_next;
-  reg                run_gap_reg;
-  reg                beat_gap_reg;
-  reg                out_gap_reg;
-  reg                cut_gap_reg;
-  reg     [     3:0] hold_left_reg;
-  wire               cut_gap_now;
-  wire               gap_landing;
-  wire               gap_flight;
+
+  // ENTRY OCCUPANCY
+  // A row may start its beats at element 0 only once every beat committed
+  // before it has gone out. A row of two words is followed by one idle cycle,
+  // because an element uses its quotient multiplier twice per row, two cycles
+  // apart. After a round that shifts at a product boundary, the next row waits
+  // CHAIN_GAP more cycles unless its own round shifts at the same element or
+  // an earlier one.
+  assign occ_step   = (occ_reg == {(LW + 1) {1'b0}}) ? occ_reg : occ_reg - 1'b1;
+  assign block_step = (block_reg == {(LW + 1) {1'b0}}) ? block_reg : block_reg - 1'b1;
 
   // CUT-THROUGH
-  // A row from the last element goes straight on to element 0, one skew
-  // later like any other hop, when nothing is queued or on its way to element
-  // 0 and no first row waits. Otherwise it is queued.
+  // A row from the last element goes on to element 0 when nothing is queued
+  // and no first row waits, straight through or after a wait of up to
+  // MAX_DELAY cycles in a short delay line. Longer waits go through the FIFO,
+  // whose read takes three cycles.
   assign fifo_empty = (wr_ptr_reg == rd_ptr_reg);
-  assign cut_len = len[in_slot*LW+:LW];
+  assign cut_len    = len[in_slot*LW+:LW];
+  assign cut_bound  = bound_reg[in_slot];
+  assign cut_shared = shared_reg[in_slot];
+  assign cut_offset = cut_shared ? occ_reg : block_reg;
   assign cut_start  = in_valid && !in_result && in_first && fifo_empty && !cut_active_reg &&
-                      !run_active_reg && !gap_reg && !beat_valid_reg && !out_valid_reg &&
-                      !land_short_reg && (inj_req == {NS{1'b0}}) &&
-                      ((hold_left_reg == 4'd0) || cut_shared);
-  assign cut_beat = cut_start || cut_active_reg;
+                      !run_active_reg && (inj_req == {NS{1'b0}}) && (cut_offset <= MAX_DELAY);
+  assign cut_beat   = cut_start || cut_active_reg;
+  assign cut_delay  = cut_start ? cut_offset[1:0] : cut_delay_reg;
+  assign cut_last   = cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
+                                  (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cut_active_reg <= 1'b0;
       cut_left_reg   <= {LW{1'b0}};
-      cut_short_reg  <= 1'b0;
-      cut_t_reg      <= 2'b00;
-      land_short_reg <= 1'b0;
+      cut_delay_reg  <= 2'd0;
     end else begin
-      cut_t_reg <= {cut_t_reg[0], cut_beat};
-      land_short_reg <= (cut_beat && (cut_start ? 1'b0 : cut_short_reg) &&
-                         (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1})) ||
-                        (out_valid_reg && out_last_reg && out_short_reg);
       if (cut_start) begin
         cut_active_reg <= (cut_len != {{(LW - 1) {1'b0}}, 1'b1});
         cut_left_reg   <= cut_len - 1'b1;
-        cut_short_reg  <= (cut_len == {{(LW - 2) {1'b0}}, 2'd2});
+        cut_delay_reg  <= cut_offset[1:0];
       end else if (cut_active_reg) begin
         cut_active_reg <= (cut_left_reg != {{(LW - 1) {1'b0}}, 1'b1});
         cut_left_reg   <= cut_left_reg - 1'b1;
       end
     end
+  end
+
+  // Delay line. A beat waits in stage 0 for one cycle and moves on to stage 1
+  // only when it waits two.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_reg <= 2'b00;
+    end else begin
+      line_valid_reg <= {line_valid_reg[0] && line_two_reg, cut_beat && (cut_delay != 2'd0)};
+    end
+  end
+
+  always @(posedge clk) begin
+    line_two_reg   <= (cut_delay == 2'd2);
+    line_slot_reg  <= {line_slot_reg[0], in_slot};
+    line_first_reg <= {line_first_reg[0], cut_start};
+    line_last_reg  <= {line_last_reg[0], cut_last};
+    line_b_reg[0]  <= in_b;
+    line_b_reg[1]  <= line_b_reg[0];
+    line_n_reg[0]  <= in_n;
+    line_n_reg[1]  <= line_n_reg[0];
+    line_t_reg[0]  <= in_t;
+    line_t_reg[1]  <= line_t_reg[0];
   end
 
   // PUSH
@@ -251,14 +309,12 @@ module ozp_mont_wrap #(
 
   // ROW ARBITRATION
   // Element 0 takes whole rows, in round robin between the wrap FIFO and the
-  // first rows of the two slots.
+  // first rows of the two slots. A picked row reaches element 0 two cycles
+  // later.
   assign req = {inj_req, desc_valid};
-  // A queued row may be picked while a cut-through row ends, as long as its
-  // beats land after it.
-  assign pick_ok = !cut_active_reg || (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1}) ||
-                   ((cut_left_reg == {{(LW - 2) {1'b0}}, 2'd2}) && !cut_short_reg);
-  assign pick = !run_active_reg && !gap_reg && pick_ok &&
-                (pick_shared || (!gap_flight && (hold_left_reg <= 4'd2))) && (req != {NREQ{1'b0}});
+  assign pick_offset = pick_shared ? occ_reg : block_reg;
+  assign pick = !run_active_reg && (pick_offset <= PICK_DELAY) &&
+                (req != {NREQ{1'b0}});
 
   ozp_rr_arb #(
       .N (NREQ),
@@ -289,27 +345,17 @@ module ozp_mont_wrap #(
     end
   endgenerate
 
-  // A row of two words is followed by one idle cycle, because an element
-  // uses its quotient multiplier twice per row, two cycles apart.
   always @(posedge clk) begin
     if (!rst_n) begin
       run_active_reg <= 1'b0;
       run_src_reg    <= 2'd0;
       run_slot_reg   <= 1'b0;
       run_left_reg   <= {LW{1'b0}};
-      run_short_reg  <= 1'b0;
-      gap_reg        <= 1'b0;
-    end else begin
-      gap_reg <= issue && issue_last && (run_active_reg ? run_short_reg : 1'b0);
-      if (issue) begin
-        run_active_reg <= !issue_last;
-        run_src_reg    <= issue_src;
-        run_slot_reg   <= issue_slot;
-        run_left_reg   <= issue_left - 1'b1;
-        if (!run_active_reg) begin
-          run_short_reg <= (issue_left == {{(LW - 2) {1'b0}}, 2'd2});
-        end
-      end
+    end else if (issue) begin
+      run_active_reg <= !issue_last;
+      run_src_reg    <= issue_src;
+      run_slot_reg   <= issue_slot;
+      run_left_reg   <= issue_left - 1'b1;
     end
   end
 
@@ -340,8 +386,7 @@ module ozp_mont_wrap #(
   // product follows from the last entry. When a product ends in a round
   // before the last element, the next product's first row starts exactly
   // CHAIN_GAP cycles late in the element after it, and so does the rest of
-  // the round. The next row to enter element 0 then waits CHAIN_GAP cycles,
-  // unless its own round shifts at the same element or an earlier one.
+  // the round.
   function automatic [LW:0] boundary;  // {ends in this round, element}
     input [LW-1:0] row;
     input [LW-1:0] length;
@@ -354,8 +399,6 @@ module ozp_mont_wrap #(
 
   // The candidates' flags are registered per slot, because a cut-through
   // decision feeds element 0 in the same cycle.
-  assign cut_bound = bound_reg[in_slot];
-  assign cut_shared = shared_reg[in_slot];
   assign pick_slot = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
   assign pick_bound = (grant_id == SRC_WRAP) ? bound_reg[desc_slot] : {(LW + 1) {1'b0}};
   assign pick_shared = (grant_id == SRC_WRAP) && shared_reg[desc_slot];
@@ -396,33 +439,24 @@ module ozp_mont_wrap #(
     end
   end
 
-  assign cut_gap_now = cut_start ? cut_bound[LW] : cut_gap_reg;
-  assign gap_landing = (out_valid_reg && out_last_reg && out_gap_reg) ||
-                       (cut_beat && cut_gap_now && out_last);
-  assign gap_flight  = (run_active_reg && run_gap_reg) || (beat_valid_reg && beat_gap_reg) ||
-                       (out_valid_reg && out_gap_reg) || (cut_active_reg && cut_gap_reg);
+  // A new row's beats go out from entry_offset on, and the cycle after its
+  // last beat (and its idle cycle) is counted from the next cycle.
+  assign entry_offset = cut_start ? cut_offset : PICK_DELAY;
+  assign entry_end = entry_offset + {1'b0, entry_len} - 1'b1 +
+                     {{LW{1'b0}}, (entry_len == {{(LW - 2) {1'b0}}, 2'd2})};
+  assign entry_gap = entry_bound[LW];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_gap_reg   <= 1'b0;
-      beat_gap_reg  <= 1'b0;
-      out_gap_reg   <= 1'b0;
-      cut_gap_reg   <= 1'b0;
-      hold_left_reg <= 4'd0;
+      occ_reg   <= {(LW + 1) {1'b0}};
+      block_reg <= {(LW + 1) {1'b0}};
+    end else if (entry_valid) begin
+      occ_reg   <= entry_end;
+      block_reg <= entry_gap ? entry_end + CHAIN_GAP :
+                   (block_step > entry_end) ? block_step : entry_end;
     end else begin
-      if (pick) begin
-        run_gap_reg <= pick_bound[LW];
-      end
-      beat_gap_reg <= run_active_reg ? run_gap_reg : (pick && pick_bound[LW]);
-      out_gap_reg  <= beat_gap_reg;
-      if (cut_start) begin
-        cut_gap_reg <= cut_bound[LW];
-      end
-      if (gap_landing) begin
-        hold_left_reg <= CHAIN_GAP;
-      end else if (hold_left_reg != 4'd0) begin
-        hold_left_reg <= hold_left_reg - 1'b1;
-      end
+      occ_reg   <= occ_step;
+      block_reg <= block_step;
     end
   end
 
@@ -442,11 +476,9 @@ module ozp_mont_wrap #(
     beat_slot_reg  <= issue_slot;
     beat_first_reg <= !run_active_reg;
     beat_last_reg  <= issue_last;
-    beat_short_reg <= run_active_reg ? run_short_reg : (issue_left == {{(LW - 2) {1'b0}}, 2'd2});
     out_slot_reg   <= beat_slot_reg;
     out_first_reg  <= beat_first_reg;
     out_last_reg   <= beat_last_reg;
-    out_short_reg  <= beat_short_reg;
     out_b_reg      <= sel_b;
     out_n_reg      <= sel_n;
     t_out_reg      <= t_wrap_reg[2] ? t_rd_data : 64'd0;
@@ -462,14 +494,62 @@ module ozp_mont_wrap #(
     end
   end
 
-  assign out_valid = cut_beat || out_valid_reg;
-  assign out_slot = cut_beat ? in_slot : out_slot_reg;
-  assign out_first = cut_beat ? cut_start : out_first_reg;
-  assign out_last  = cut_beat ? (cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
-                                (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1})) : out_last_reg;
-  assign out_b = cut_beat ? in_b : out_b_reg;
-  assign out_n = cut_beat ? in_n : out_n_reg;
-  assign out_t = cut_t_reg[1] ? in_t : t_out_reg;
+  // Cut beats, straight or from the delay line
+  always @(*) begin
+    cut_out_valid = 1'b1;
+    out_src       = OS_CUT0;
+    cut_out_slot  = in_slot;
+    cut_out_first = cut_start;
+    cut_out_last  = cut_last;
+    cut_out_b     = in_b;
+    cut_out_n     = in_n;
+    if (line_valid_reg[1]) begin
+      out_src       = OS_CUT2;
+      cut_out_slot  = line_slot_reg[1];
+      cut_out_first = line_first_reg[1];
+      cut_out_last  = line_last_reg[1];
+      cut_out_b     = line_b_reg[1];
+      cut_out_n     = line_n_reg[1];
+    end else if (line_valid_reg[0] && !line_two_reg) begin
+      out_src       = OS_CUT1;
+      cut_out_slot  = line_slot_reg[0];
+      cut_out_first = line_first_reg[0];
+      cut_out_last  = line_last_reg[0];
+      cut_out_b     = line_b_reg[0];
+      cut_out_n     = line_n_reg[0];
+    end else if (!(cut_beat && (cut_delay == 2'd0))) begin
+      cut_out_valid = 1'b0;
+      out_src       = out_valid_reg ? OS_REG : OS_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_src_reg[0] <= OS_NONE;
+      out_src_reg[1] <= OS_NONE;
+    end else begin
+      out_src_reg[0] <= out_src;
+      out_src_reg[1] <= out_src_reg[0];
+    end
+  end
+
+  // T words follow their beats by two cycles, through the same delay
+  always @(*) begin
+    case (out_src_reg[1])
+      OS_CUT0: cut_out_t = in_t;
+      OS_CUT1: cut_out_t = line_t_reg[0];
+      OS_CUT2: cut_out_t = line_t_reg[1];
+      default: cut_out_t = t_out_reg;
+    endcase
+  end
+
+  assign out_valid = cut_out_valid || out_valid_reg;
+  assign out_slot  = cut_out_valid ? cut_out_slot : out_slot_reg;
+  assign out_first = cut_out_valid ? cut_out_first : out_first_reg;
+  assign out_last  = cut_out_valid ? cut_out_last : out_last_reg;
+  assign out_b     = cut_out_valid ? cut_out_b : out_b_reg;
+  assign out_n     = cut_out_valid ? cut_out_n : out_n_reg;
+  assign out_t     = cut_out_t;
 
   // SLOT OCCUPANCY
   generate
@@ -477,7 +557,9 @@ module ozp_mont_wrap #(
       assign holds[s] = (slot_count_reg[s] != {(AW + 1) {1'b0}}) ||
                         (run_active_reg && (run_slot_reg == s)) ||
                         (beat_valid_reg && (beat_slot_reg == s)) ||
-                        (out_valid_reg && (out_slot_reg == s));
+                        (out_valid_reg && (out_slot_reg == s)) ||
+                        (line_valid_reg[0] && (line_slot_reg[0] == s)) ||
+                        (line_valid_reg[1] && (line_slot_reg[1] == s));
     end
   endgenerate
 
