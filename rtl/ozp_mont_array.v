@@ -34,7 +34,7 @@ module ozp_mont_array #(
   localparam LW = `OZP_LEN_W;
   localparam SA = `OZP_SADDR_W;
   localparam CTXW = `OZP_CTX_W;
-  localparam PRM_W = 139;
+  localparam PRM_W = 75;
   localparam PE_W = (NUM_PE > 2) ? $clog2(NUM_PE) : 1;
   localparam CNT_W = $clog2(NUM_PE + 1);
 
@@ -54,20 +54,9 @@ module ozp_mont_array #(
   wire    [       NS-1:0] slot_holds;
 
   // CHAINED FIRST ROWS
-  wire    [       NS-1:0] own_rd;
-  wire    [       NS-1:0] own_first;
-  wire    [       NS-1:0] own_last;
-  wire    [  NS*PE_W-1:0] own_pe;
-  reg     [       NS-1:0] own_beat_valid_reg;
-  reg     [       NS-1:0] own_beat_first_reg;
-  reg     [       NS-1:0] own_beat_last_reg;
-  reg     [  NS*PE_W-1:0] own_beat_pe_reg;
-  reg     [       NS-1:0] own_out_valid_reg;
-  reg     [       NS-1:0] own_out_first_reg;
-  reg     [       NS-1:0] own_out_last_reg;
-  reg     [  NS*PE_W-1:0] own_out_pe_reg;
-  reg     [    NS*64-1:0] own_out_b_reg;
-  reg     [    NS*64-1:0] own_out_n_reg;
+  wire    [       NS-1:0] chain_arm;
+  wire    [  NS*PE_W-1:0] chain_pe;
+  reg     [       NS-1:0] res_begin;
 
   // ELEMENT SIDE
   wire    [   NUM_PE-1:0] pe_in_valid;
@@ -91,10 +80,13 @@ module ozp_mont_array #(
   wire    [NUM_PE*64-1:0] pe_out_t;
   wire    [   NUM_PE-1:0] pe_word_valid;
   wire    [   NUM_PE-1:0] pe_word_slot;
-  // Word flags other than valid, slot and result are kept for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_word_first;
+  // The last element's word_last has no link after it
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_word_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The B word at word time is kept for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [NUM_PE*64-1:0] pe_word_b;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_word_result;
@@ -176,10 +168,9 @@ module ozp_mont_array #(
           .inj_rd     (inj_rd[gs]),
           .inj_b      (inj_b[gs*64+:64]),
           .inj_n      (inj_n[gs*64+:64]),
-          .own_rd     (own_rd[gs]),
-          .own_first  (own_first[gs]),
-          .own_last   (own_last[gs]),
-          .own_pe     (own_pe[gs*PE_W+:PE_W]),
+          .chain_arm  (chain_arm[gs]),
+          .chain_pe   (chain_pe[gs*PE_W+:PE_W]),
+          .res_begin  (res_begin[gs]),
           .res_valid  (res_valid_reg[gs]),
           .res_t      (res_t_reg[gs*64+:64]),
           .res_n      (res_n_reg[gs*64+:64]),
@@ -246,66 +237,63 @@ module ozp_mont_array #(
 
   assign pe_in_result[0] = 1'b0;
 
-  // FIRST ROWS INTO LATER ELEMENTS
-  // A slot reads its B and N words one cycle after the read strobe, and the
-  // beat is registered once more, as at the ring entry.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      own_beat_valid_reg <= {NS{1'b0}};
-      own_out_valid_reg  <= {NS{1'b0}};
-    end else begin
-      own_beat_valid_reg <= own_rd;
-      own_out_valid_reg  <= own_beat_valid_reg;
+  // RESULT WORD 0 OF EACH SLOT
+  // A slot arms a chained first row only before its previous result begins.
+  always @(*) begin
+    res_begin = {NS{1'b0}};
+    for (p = 0; p < NUM_PE; p = p + 1) begin
+      if (pe_word_valid[p] && pe_word_result[p] && pe_word_first[p]) begin
+        res_begin[pe_word_slot[p]] = 1'b1;
+      end
     end
-  end
-
-  always @(posedge clk) begin
-    own_beat_first_reg <= own_first;
-    own_beat_last_reg  <= own_last;
-    own_beat_pe_reg    <= own_pe;
-    own_out_first_reg  <= own_beat_first_reg;
-    own_out_last_reg   <= own_beat_last_reg;
-    own_out_pe_reg     <= own_beat_pe_reg;
-    own_out_b_reg      <= inj_b;
-    own_out_n_reg      <= inj_n;
   end
 
   // PROCESSING ELEMENTS
   generate
     for (gp = 0; gp < NUM_PE; gp = gp + 1) begin : g_pe
       if (gp > 0) begin : g_link
-        // A first row from a slot replaces the result beats of the previous
-        // product on the link, and its T words are zero.
+        // A chained first row takes the result words of the element before
+        // as its B stream, two cycles after the result beats, and replaces
+        // them on the link. Its T words are zero.
         wire [NS-1:0] hit;
-        wire          own_hit;
-        wire          own_slot;
+        wire          chain_start;
+        wire          chain_on;
+        wire          chain_slot;
+        reg           chain_active_reg;
+        reg           chain_slot_reg;
         reg  [   1:0] t_zero_reg;
 
         for (gs = 0; gs < NS; gs = gs + 1) begin : g_hit
-          assign hit[gs] = own_out_valid_reg[gs] &&
-                           ({{(32 - PE_W) {1'b0}}, own_out_pe_reg[gs*PE_W+:PE_W]} == gp);
+          assign hit[gs] = chain_arm[gs] && pe_word_valid[gp-1] && pe_word_result[gp-1] &&
+                           pe_word_first[gp-1] && (pe_word_slot[gp-1] == gs) &&
+                           ({{(32 - PE_W) {1'b0}}, chain_pe[gs*PE_W+:PE_W]} == gp);
         end
-        assign own_hit  = (hit != {NS{1'b0}});
-        assign own_slot = !hit[0];
+        assign chain_start = (hit != {NS{1'b0}});
+        assign chain_on    = chain_start || chain_active_reg;
+        assign chain_slot  = chain_start ? !hit[0] : chain_slot_reg;
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            t_zero_reg <= 2'b00;
+            chain_active_reg <= 1'b0;
+            chain_slot_reg   <= 1'b0;
+            t_zero_reg       <= 2'b00;
           end else begin
-            t_zero_reg <= {t_zero_reg[0], own_hit};
+            t_zero_reg <= {t_zero_reg[0], chain_on};
+            if (chain_on) begin
+              chain_active_reg <= !pe_word_last[gp-1];
+              chain_slot_reg   <= chain_slot;
+            end
           end
         end
 
-        assign pe_in_valid[gp] = own_hit || pe_out_valid[gp-1];
-        assign pe_in_slot[gp] = own_hit ? own_slot : pe_out_slot[gp-1];
-        assign pe_in_first[gp] = own_hit ? own_out_first_reg[own_slot] : pe_out_first[gp-1];
-        assign pe_in_last[gp] = own_hit ? own_out_last_reg[own_slot] : pe_out_last[gp-1];
-        assign pe_in_result[gp] = !own_hit && pe_out_result[gp-1];
+        assign pe_in_valid[gp] = chain_on || pe_out_valid[gp-1];
+        assign pe_in_slot[gp] = chain_on ? chain_slot : pe_out_slot[gp-1];
+        assign pe_in_first[gp] = chain_on ? pe_word_first[gp-1] : pe_out_first[gp-1];
+        assign pe_in_last[gp] = chain_on ? pe_word_last[gp-1] : pe_out_last[gp-1];
+        assign pe_in_result[gp] = !chain_on && pe_out_result[gp-1];
 
-        assign pe_in_b[gp*64+:64] = own_hit ? own_out_b_reg[own_slot*64+:64] :
-                                    pe_out_b[(gp-1)*64+:64];
-        assign pe_in_n[gp*64+:64] = own_hit ? own_out_n_reg[own_slot*64+:64] :
-                                    pe_out_n[(gp-1)*64+:64];
+        assign pe_in_b[gp*64+:64] = chain_on ? pe_out_t[(gp-1)*64+:64] : pe_out_b[(gp-1)*64+:64];
+        assign pe_in_n[gp*64+:64] = chain_on ? pe_word_n[(gp-1)*64+:64] : pe_out_n[(gp-1)*64+:64];
         assign pe_in_t[gp*64+:64] = t_zero_reg[1] ? 64'd0 : pe_out_t[(gp-1)*64+:64];
       end
 
@@ -366,7 +354,7 @@ module ozp_mont_array #(
     ev_row_next    = {(NS * LW) {1'b0}};
     ev_q_next      = {(NS * 64) {1'b0}};
     ev_low_next    = {(NS * 64) {1'b0}};
-    holds_next     = wrap_holds | own_beat_valid_reg | own_out_valid_reg;
+    holds_next     = wrap_holds;
     for (s = 0; s < NS; s = s + 1) begin
       for (p = 0; p < NUM_PE; p = p + 1) begin
         if (pe_word_valid[p] && pe_word_result[p] && (pe_word_slot[p] == s[0])) begin

@@ -1,16 +1,15 @@
-// Row issue of a chain slot: quotient factors, row parameters and the first row's B stream.
+// Row issue of a chain slot: row parameters, the first row's B stream and chained first rows.
 `include "ozp_defs.vh"
 
 module ozp_mont_issue #(
     parameter NUM_PE = 8,
     parameter PE_W   = 3,
-    parameter PRM_W  = 139
+    parameter PRM_W  = 75
 ) (
     input wire                  clk,
     input wire                  rst_n,
     input wire                  active,
     input wire [`OZP_LEN_W-1:0] len,
-    input wire [          63:0] nprime,
     input wire                  chain_ready,
 
     // PRODUCT PROGRESS
@@ -22,6 +21,7 @@ module ozp_mont_issue #(
     input wire                  res_take,
     input wire                  res_first,
     input wire [          63:0] res_t,
+    input wire                  res_begin,    // result word 0 leaves an element now
 
     // PRODUCT TO ISSUE
     input wire [1:0] prod_asrc,
@@ -64,7 +64,7 @@ module ozp_mont_issue #(
     output wire [ PE_W-1:0] prm_pe,
     output wire [PRM_W-1:0] prm_data,
 
-    // FIRST ROW
+    // FIRST ROW AT ELEMENT 0
     output wire        inj_req,
     input  wire        inj_start,
     input  wire        inj_rd,
@@ -72,12 +72,10 @@ module ozp_mont_issue #(
     output wire [63:0] inj_b,
     output wire [63:0] inj_n,
 
-    // FIRST ROW AFTER THE LAST ROW OF THE PREVIOUS PRODUCT
-    output wire            inj_here,
-    output wire            own_rd,
-    output wire            own_first,
-    output wire            own_last,
-    output wire [PE_W-1:0] own_pe
+    // FIRST ROW CHAINED FROM THE PREVIOUS RESULT
+    output wire            chain_arm,
+    output wire [PE_W-1:0] chain_pe,
+    output wire            chain_taken
 );
 
   localparam LW = `OZP_LEN_W;
@@ -85,23 +83,14 @@ module ozp_mont_issue #(
   localparam integer PE_LAST = NUM_PE - 1;
   localparam QUEUE_DEPTH = 4;
   localparam integer PE_COUNT = NUM_PE;
-  localparam [2:0] CHAIN_AGE = 3'd1;
-
-  // Issue states
-  localparam IS_IDLE = 3'd0;
-  localparam IS_B0 = 3'd1;
-  localparam IS_B0_DATA = 3'd2;
-  localparam IS_M0 = 3'd3;
-  localparam IS_ROWS = 3'd4;
 
   // Row parameter fields
   localparam P_A = 0;
-  localparam P_V = 64;
-  localparam P_PLAIN = 128;
-  localparam P_RESULT = 129;
-  localparam P_PARITY = 130;
-  localparam P_ROW = 131;
-  localparam P_AB = 138;
+  localparam P_PLAIN = 64;
+  localparam P_RESULT = 65;
+  localparam P_PARITY = 66;
+  localparam P_ROW = 67;
+  localparam P_AB = 74;
 
   reg  [   CW-1:0] cnt_issued_reg;
   wire [   LW-1:0] len_last;
@@ -109,7 +98,7 @@ module ozp_mont_issue #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire             pf_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      2:0] is_state_reg;
+  reg              issuing_reg;
   reg  [      1:0] is_asrc_reg;
   reg              is_akeep_reg;
   reg              is_abank_reg;
@@ -118,11 +107,10 @@ module ozp_mont_issue #(
   reg              is_plain_reg;
   reg              is_parity_reg;
   reg              early_reg;  // row 0 takes its A word from the B stream
-  wire             issuing;
+  wire             issue_go;
   wire             row_zero;
   wire             early_next;
   wire             tap_copy;
-  reg  [     63:0] m0_reg;
   reg  [   LW-1:0] rd_rows_reg;
   reg  [   LW-1:0] pushed_rows_reg;
   reg  [ PE_W-1:0] pe_idx_reg;
@@ -134,63 +122,61 @@ module ozp_mont_issue #(
   reg              row_valid2_reg;
   reg  [   LW-1:0] row_idx2_reg;
   reg  [     63:0] row_a2_reg;
-  wire             issue_go;
   wire [   LW-1:0] prev_avail;
-  wire             b0_ready;
   wire             inj_ok;
   wire [     63:0] row_a1;
-  wire [     63:0] b0_word;
-  wire [     63:0] mul_a;
-  wire [     63:0] mul_b;
-  wire [     63:0] mul_p;
   wire             pf_valid;
   wire [PRM_W-1:0] prm_word;
+  wire [PRM_W-1:0] tap_word;
   wire [PRM_W-1:0] pf_data;
   wire [      2:0] pf_count;
   wire             pf_pop;
   wire             pf_push;
   wire             prm_take;
-  wire             b0_fast;
   wire             issue_end;
 
-  reg  [      2:0] tap_age_reg;
-  reg              own_active_reg;
-  reg  [   LW-1:0] own_left_reg;
-  reg  [ PE_W-1:0] own_pe_reg;
+  // Rows whose A word is the previous result, taken at the tap
+  wire             tap_row;
+  wire             tap_row_take;
+
+  reg              chain_arm_reg;
+  reg              chained_reg;
+  reg  [ PE_W-1:0] chain_pe_reg;
   wire             row0_can;
   wire             row0_hold;
   wire             row0_chain;
   wire [ PE_W-1:0] route_pe;
-  wire             beat_rd;
 
   assign len_last = len - 1'b1;
 
   // ISSUE
   // Row parameters of a product are pushed while the previous product still
   // runs, as far as its operands are readable. RESULT and PREV words become
-  // readable as the previous result streams in. The first row enters the
-  // ring once the previous result has begun, so the rows of a slot reach
-  // every element in product order.
-  assign issue_go   = active && (is_state_reg == IS_IDLE) && chain_ready &&
-                      (cnt_loaded != cnt_issued_reg);
+  // readable as the previous result streams in. A first row that enters at
+  // element 0 does so once the previous result has begun, so the rows of a
+  // slot reach every element in product order.
+  assign issue_go   = active && !issuing_reg && chain_ready && (cnt_loaded != cnt_issued_reg);
   assign prev_avail = (cnt_rdone == cnt_issued_reg) ? len :
                       (cnt_rstart == cnt_issued_reg) ? res_idx : {LW{1'b0}};
-  assign b0_ready = (is_bsrc_reg != `OZP_BSRC_PREV) || (prev_avail != {LW{1'b0}});
   assign inj_ok = (cnt_rstart == cnt_issued_reg) && ((cnt_issued_reg - cnt_written) <= 3'd1);
 
-  // The previous result's word 0 is taken from the tap as it arrives
-  assign b0_fast   = (is_state_reg == IS_B0) && (is_bsrc_reg == `OZP_BSRC_PREV) &&
-                     (prev_avail == {LW{1'b0}}) && res_take && res_first;
-
-  // Row 0 needs no quotient factor, so it is read as soon as the product
-  // issues. A squaring of the previous result takes row 0's A word from the
-  // B stream, and word 0 of the result is copied into the A bank at the tap.
-  assign issuing = (is_state_reg != IS_IDLE);
+  // A squaring of the previous result takes row 0's A word from the B stream,
+  // so row 0 is read as soon as the product issues, and word 0 of the result
+  // is copied into the A bank at the tap.
   assign row_zero = (rd_rows_reg == {LW{1'b0}});
   assign early_next = (prod_asrc == `OZP_ASRC_RESULT) && (prod_bsrc == `OZP_BSRC_PREV) &&
                       (cnt_rstart != cnt_issued_reg) && !(res_take && res_first);
-  assign row_read  = (row_zero ? issuing : ((is_state_reg == IS_ROWS) || (is_state_reg == IS_M0))) &&
-                     (rd_rows_reg != len) &&
+
+  // A result word that reaches the tap when its row is next goes straight to
+  // the row parameters, which saves the buffer read when a product follows
+  // its predecessor's result closely.
+  assign tap_row = issuing_reg && (is_asrc_reg == `OZP_ASRC_RESULT) && res_take &&
+                   (cnt_rstart + {2'b00, res_first} == cnt_issued_reg) &&
+                   (res_idx == rd_rows_reg) && (rd_rows_reg != len) &&
+                   !(early_reg && row_zero) && !row_valid1_reg && !row_valid2_reg && !pf_valid;
+  assign tap_row_take = tap_row && prm_take;
+
+  assign row_read  = issuing_reg && !tap_row && (rd_rows_reg != len) &&
                      ((is_asrc_reg != `OZP_ASRC_RESULT) || (rd_rows_reg < prev_avail) ||
                       (early_reg && row_zero)) &&
                      ({1'b0, pf_count} + {3'd0, row_valid1_reg} + {3'd0, row_valid2_reg} <
@@ -198,18 +184,6 @@ module ozp_mont_issue #(
   assign row_a1    = (is_asrc_reg == `OZP_ASRC_RESULT) ? ra_rd_data :
                      (is_asrc_reg == `OZP_ASRC_ONE) ? {63'd0, (row_idx1_reg == {LW{1'b0}})} :
                      a_rd_data;
-  assign b0_word   = (is_bsrc_reg == `OZP_BSRC_PREV) ? rb_rd_data :
-                     (is_bsrc_reg == `OZP_BSRC_STAGE) ? b_rd_data : 64'd1;
-  assign mul_a = b0_fast ? res_t : (is_state_reg == IS_B0_DATA) ? b0_word : row_a1;
-  assign mul_b = (b0_fast || (is_state_reg == IS_B0_DATA)) ? nprime : m0_reg;
-
-  // q = t0*n' + a*(b0*n') mod 2^64, so each row gets a*(b0*n') ahead
-  ozp_mul64_lo u_vmul (
-      .clk(clk),
-      .a  (mul_a),
-      .b  (mul_b),
-      .p  (mul_p)
-  );
 
   // The parameter queue is bypassed while empty
   assign prm_take = prm_valid && prm_ready;
@@ -217,61 +191,48 @@ module ozp_mont_issue #(
   assign pf_push = row_valid2_reg && (pf_valid || !prm_take);
 
   // CHAINED FIRST ROW
-  // Row 0 waits until the previous result has begun. In the cycle after
-  // word 0 of that result reaches the tap it goes to the element after the
-  // previous product's last row, so its beats land exactly six cycles after
-  // the result beats there and the ring entry can plan for the shift. If
-  // that cycle is missed it enters element 0 as before.
-  assign row0_can   = (pushed_rows_reg == {LW{1'b0}}) && !inj_started_reg &&
-                      (len >= PE_COUNT[LW-1:0]) && (pe_idx_reg != {PE_W{1'b0}});
-  assign row0_chain = row0_can && (tap_age_reg == CHAIN_AGE);
-  assign row0_hold  = (pushed_rows_reg == {LW{1'b0}}) &&
-                      (!inj_ok || (row0_can && (tap_age_reg < CHAIN_AGE)));
-  assign route_pe = ((pushed_rows_reg == {LW{1'b0}}) && !row0_chain) ? {PE_W{1'b0}} : pe_idx_reg;
+  // When the previous product's last row runs on an element other than the
+  // last one, this product's row 0 takes its B stream straight from the
+  // result words of that element, in the element after it. Its parameters
+  // must be there before the result begins, so the row is armed only while
+  // the result has not begun. Otherwise it enters at element 0.
+  assign row0_can   = (pushed_rows_reg == {LW{1'b0}}) && !inj_started_reg && !chained_reg &&
+                      (len >= PE_COUNT[LW-1:0]) && (pe_idx_reg != {PE_W{1'b0}}) &&
+                      (is_bsrc_reg == `OZP_BSRC_PREV) && (cnt_rstart != cnt_issued_reg) &&
+                      !res_begin && !(res_take && res_first);
+  assign row0_chain = row0_can;
+  assign row0_hold  = (pushed_rows_reg == {LW{1'b0}}) && !row0_can && !inj_ok;
+  assign route_pe   = ((pushed_rows_reg == {LW{1'b0}}) && !row0_chain) ? {PE_W{1'b0}} : pe_idx_reg;
 
-  // The first row's beats are read by the slot itself, as the ring entry
-  // would read them for element 0
-  assign inj_here = issuing && prm_take && row0_chain;
-  assign own_rd = inj_here || own_active_reg;
-  assign own_first = inj_here;
-  assign own_last   = inj_here ? (len == {{(LW - 1) {1'b0}}, 1'b1}) :
-                      (own_left_reg == {{(LW - 1) {1'b0}}, 1'b1});
-  assign own_pe = inj_here ? pe_idx_reg : own_pe_reg;
-  assign beat_rd = inj_rd || own_rd;
+  // The chain is taken with the previous result's word 0
+  assign chain_taken = chain_arm_reg && res_take && res_first;
 
   always @(posedge clk) begin
     if (!rst_n || !active) begin
-      tap_age_reg    <= 3'd0;
-      own_active_reg <= 1'b0;
-      own_left_reg   <= {LW{1'b0}};
-      own_pe_reg     <= {PE_W{1'b0}};
+      chain_arm_reg <= 1'b0;
+      chain_pe_reg  <= {PE_W{1'b0}};
     end else begin
-      if (res_take && res_first) begin
-        tap_age_reg <= 3'd1;
-      end else if ((tap_age_reg != 3'd0) && (tap_age_reg != 3'd7)) begin
-        tap_age_reg <= tap_age_reg + 1'b1;
-      end
-      if (inj_here) begin
-        own_active_reg <= (len != {{(LW - 1) {1'b0}}, 1'b1});
-        own_left_reg   <= len - 1'b1;
-        own_pe_reg     <= pe_idx_reg;
-      end else if (own_active_reg) begin
-        own_active_reg <= (own_left_reg != {{(LW - 1) {1'b0}}, 1'b1});
-        own_left_reg   <= own_left_reg - 1'b1;
+      if (issuing_reg && prm_take && row0_chain) begin
+        chain_arm_reg <= 1'b1;
+        chain_pe_reg  <= pe_idx_reg;
+      end else if (chain_taken) begin
+        chain_arm_reg <= 1'b0;
       end
     end
   end
 
-  assign issue_end = (is_state_reg == IS_ROWS) && (pushed_rows_reg == len) && (inj_idx_reg == len);
+  assign issue_end = issuing_reg && (pushed_rows_reg == len) &&
+                     (chained_reg ? inj_started_reg : (inj_idx_reg == len));
 
   always @(posedge clk) begin
     if (!rst_n || !active) begin
-      is_state_reg    <= IS_IDLE;
+      issuing_reg     <= 1'b0;
       cnt_issued_reg  <= {CW{1'b0}};
       rd_rows_reg     <= {LW{1'b0}};
       pushed_rows_reg <= {LW{1'b0}};
       pe_idx_reg      <= {PE_W{1'b0}};
       inj_started_reg <= 1'b0;
+      chained_reg     <= 1'b0;
       inj_idx_reg     <= {LW{1'b0}};
       row_valid1_reg  <= 1'b0;
       row_valid2_reg  <= 1'b0;
@@ -286,60 +247,45 @@ module ozp_mont_issue #(
     end else begin
       row_valid1_reg <= row_read;
       row_valid2_reg <= row_valid1_reg;
-      if (row_read) begin
+      if (row_read || tap_row_take) begin
         rd_rows_reg <= rd_rows_reg + 1'b1;
       end
       if (prm_take) begin
         pushed_rows_reg <= pushed_rows_reg + 1'b1;
         pe_idx_reg      <= (route_pe == PE_LAST[PE_W-1:0]) ? {PE_W{1'b0}} : route_pe + 1'b1;
       end
-      if (inj_start || inj_here) begin
+      if (issuing_reg && prm_take && row0_chain) begin
+        chained_reg <= 1'b1;
+      end
+      if (inj_start || chain_taken) begin
         inj_started_reg <= 1'b1;
       end
-      if (beat_rd) begin
+      if (inj_rd) begin
         inj_idx_reg <= inj_idx_reg + 1'b1;
       end
-      case (is_state_reg)
-        IS_IDLE: begin
-          if (issue_go) begin
-            is_state_reg    <= IS_B0;
-            is_asrc_reg     <= prod_asrc;
-            is_akeep_reg    <= prod_akeep;
-            is_abank_reg    <= prod_abank;
-            is_bsrc_reg     <= prod_bsrc;
-            is_bbank_reg    <= prod_bbank;
-            is_plain_reg    <= prod_plain;
-            is_parity_reg   <= issue_idx[0];
-            early_reg       <= early_next;
-            rd_rows_reg     <= {LW{1'b0}};
-            pushed_rows_reg <= {LW{1'b0}};
-            inj_started_reg <= 1'b0;
-            inj_idx_reg     <= {LW{1'b0}};
-          end
-        end
-        IS_B0: begin
-          if (b0_fast) begin
-            is_state_reg <= IS_M0;
-          end else if (b0_ready) begin
-            is_state_reg <= IS_B0_DATA;
-          end
-        end
-        IS_B0_DATA: is_state_reg <= IS_M0;
-        IS_M0:      is_state_reg <= IS_ROWS;
-        default: begin
-          if (issue_end) begin
-            is_state_reg   <= IS_IDLE;
-            cnt_issued_reg <= cnt_issued_reg + 1'b1;
-          end
-        end
-      endcase
+      if (issue_go) begin
+        issuing_reg     <= 1'b1;
+        is_asrc_reg     <= prod_asrc;
+        is_akeep_reg    <= prod_akeep;
+        is_abank_reg    <= prod_abank;
+        is_bsrc_reg     <= prod_bsrc;
+        is_bbank_reg    <= prod_bbank;
+        is_plain_reg    <= prod_plain;
+        is_parity_reg   <= issue_idx[0];
+        early_reg       <= early_next;
+        rd_rows_reg     <= {LW{1'b0}};
+        pushed_rows_reg <= {LW{1'b0}};
+        inj_started_reg <= 1'b0;
+        chained_reg     <= 1'b0;
+        inj_idx_reg     <= {LW{1'b0}};
+      end else if (issue_end) begin
+        issuing_reg    <= 1'b0;
+        cnt_issued_reg <= cnt_issued_reg + 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (is_state_reg == IS_M0) begin
-      m0_reg <= mul_p;
-    end
     row_idx1_reg <= rd_rows_reg;
     row_idx2_reg <= row_idx1_reg;
     row_a2_reg   <= row_a1;
@@ -347,12 +293,18 @@ module ozp_mont_issue #(
   end
 
   assign prm_word[P_A+:64]   = row_a2_reg;
-  assign prm_word[P_V+:64]   = mul_p;
   assign prm_word[P_PLAIN]   = is_plain_reg;
   assign prm_word[P_RESULT]  = (row_idx2_reg == len_last);
   assign prm_word[P_PARITY]  = is_parity_reg;
   assign prm_word[P_ROW+:LW] = row_idx2_reg;
   assign prm_word[P_AB]      = early_reg && (row_idx2_reg == {LW{1'b0}});
+
+  assign tap_word[P_A+:64]   = res_t;
+  assign tap_word[P_PLAIN]   = is_plain_reg;
+  assign tap_word[P_RESULT]  = (rd_rows_reg == len_last);
+  assign tap_word[P_PARITY]  = is_parity_reg;
+  assign tap_word[P_ROW+:LW] = rd_rows_reg;
+  assign tap_word[P_AB]      = 1'b0;
 
   ozp_fifo #(
       .WIDTH(PRM_W),
@@ -371,19 +323,22 @@ module ozp_mont_issue #(
       .count    (pf_count)
   );
 
-  assign prm_valid = active && (pf_valid || row_valid2_reg) && !row0_hold;
+  assign prm_valid = active && (pf_valid || row_valid2_reg || tap_row) && !row0_hold;
   assign prm_pe = route_pe;
-  assign prm_data = pf_valid ? pf_data : prm_word;
+  assign prm_data = pf_valid ? pf_data : row_valid2_reg ? prm_word : tap_word;
+
   // Row 0 reaches element 0 two cycles after the start, so its parameters
   // may still be on their way in the start cycle.
-  assign inj_req   = active && issuing && !inj_started_reg && inj_ok &&
+  assign inj_req   = active && issuing_reg && !inj_started_reg && !chained_reg && inj_ok &&
                      ((pushed_rows_reg != {LW{1'b0}}) || (prm_take && !row0_chain));
   assign inj_b     = (is_bsrc_reg == `OZP_BSRC_PREV) ? rb_rd_data :
                      (is_bsrc_reg == `OZP_BSRC_STAGE) ? b_rd_data : {63'd0, inj_one_reg};
   assign inj_n = mod_rd_data;
-  assign b_rd_en = ((is_state_reg == IS_B0) && b0_ready) || beat_rd;
-  assign b_rd_idx = (is_state_reg == IS_B0) ? {LW{1'b0}} : inj_idx_reg;
+  assign b_rd_en = inj_rd;
+  assign b_rd_idx = inj_idx_reg;
 
+  assign chain_arm = chain_arm_reg;
+  assign chain_pe = chain_pe_reg;
 
   assign cnt_issued = cnt_issued_reg;
   assign issue_idx = cnt_issued_reg[1:0];
@@ -394,13 +349,14 @@ module ozp_mont_issue #(
   assign is_bbank = is_bbank_reg;
   assign is_parity = is_parity_reg;
   assign rd_rows = rd_rows_reg;
-  assign tap_copy = early_reg && issuing && res_take && res_first &&
+  assign tap_copy = early_reg && issuing_reg && res_take && res_first &&
                     (cnt_rstart + 1'b1 == cnt_issued_reg);
-  assign row_copy = tap_copy || (row_valid1_reg && (is_asrc_reg == `OZP_ASRC_RESULT) &&
-                                 !(early_reg && (row_idx1_reg == {LW{1'b0}})));
-  assign row_copy_idx = tap_copy ? {LW{1'b0}} : row_idx1_reg;
-  assign row_copy_data = tap_copy ? res_t : row_a1;
+  assign row_copy = tap_copy || tap_row_take ||
+                    (row_valid1_reg && (is_asrc_reg == `OZP_ASRC_RESULT) &&
+                     !(early_reg && (row_idx1_reg == {LW{1'b0}})));
+  assign row_copy_idx = (tap_copy || tap_row_take) ? res_idx : row_idx1_reg;
+  assign row_copy_data = (tap_copy || tap_row_take) ? res_t : row_a1;
   assign inj_idx = inj_idx_reg;
-  assign inj_any_rd = beat_rd;
+  assign inj_any_rd = inj_rd;
 
 endmodule

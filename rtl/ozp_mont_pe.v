@@ -2,7 +2,7 @@
 `include "ozp_defs.vh"
 
 module ozp_mont_pe #(
-    parameter PRM_W = 139
+    parameter PRM_W = 75
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -61,12 +61,11 @@ module ozp_mont_pe #(
 
   // Parameter fields
   localparam P_A = 0;
-  localparam P_V = 64;
-  localparam P_PLAIN = 128;
-  localparam P_RESULT = 129;
-  localparam P_PARITY = 130;
-  localparam P_ROW = 131;
-  localparam P_AB = 138;  // A word of row 0 is the B word of column 0
+  localparam P_PLAIN = 64;
+  localparam P_RESULT = 65;
+  localparam P_PARITY = 66;
+  localparam P_ROW = 67;
+  localparam P_AB = 74;  // A word of row 0 is the B word of column 0
 
   // Beat flags carried down the pipeline
   localparam M_VALID = 0;
@@ -81,6 +80,7 @@ module ozp_mont_pe #(
   wire    [    NS-1:0] fifo_valid;
   wire    [    NS-1:0] fifo_pop;
   wire    [ PRM_W-1:0] prm;
+  wire    [      63:0] a_head           [      0:NS-1];
 
   wire                 take;
   wire                 start;
@@ -97,24 +97,18 @@ module ozp_mont_pe #(
   reg     [      63:0] b_reg            [1:LAST_STAGE];
   reg     [      63:0] n_reg            [1:LAST_STAGE];
 
-  reg     [      63:0] v1_reg;
-  reg     [      63:0] v2_reg;
-  reg     [      63:0] v3_reg;
   reg                  parity1_reg;
   reg                  parity2_reg;
   reg                  parity3_reg;
   reg     [    LW-1:0] row1_reg;
   reg     [    LW-1:0] row2_reg;
   reg     [    LW-1:0] row3_reg;
-  reg                  zero1_reg;
-  reg                  zero2_reg;
-  reg                  zero3_reg;
-  reg     [      63:0] u2_reg;
+  reg     [      64:0] ab_low_reg;
 
   wire    [     127:0] ab_sum;
   wire    [     127:0] ab_carry;
-  reg     [     127:0] ab_sum_reg;
-  reg     [     127:0] ab_carry_reg;
+  reg     [      63:0] ab_high_sum_reg;
+  reg     [      63:0] ab_high_carry_reg;
 
   wire    [      65:0] low_sum;
   wire    [      64:0] high_sum;
@@ -129,11 +123,17 @@ module ozp_mont_pe #(
   wire    [      63:0] quot_b;
   wire    [     127:0] quot_sum;
   wire    [     127:0] quot_carry;
+  wire    [      63:0] qlo_sum;
+  wire    [      63:0] qlo_carry;
   wire    [      63:0] q_next;
   wire    [       2:0] carry_u;
+  // Only the carry out of the low half is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      64:0] qn0_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 carry_qn0;
   reg     [      63:0] q_reg;
   reg     [       2:0] carry_u_reg;
-  reg     [      63:0] neg_reg;
   reg     [      66:0] x4_reg;
   reg                  tail4_reg;
   reg                  after_first_reg;
@@ -184,18 +184,27 @@ module ozp_mont_pe #(
     end
   endgenerate
 
-  // STAGE 0, ROW START AND A*B TILES
+  // STAGE 0, ROW START AND A*B PARTIAL PRODUCTS
   // A row of a flushed slot, or one whose parameters are missing, is marked
   // as a result row so that it leaves the ring at the next element. A missing
-  // parameter then shows up as a short product in the length check.
+  // parameter then shows up as a short product in the length check. The A
+  // word is chosen per slot ahead of the slot select, to keep the select
+  // short in front of the multiplier.
   assign take       = in_valid && !in_result;
   assign start      = take && in_first;
   assign killed     = kill[in_slot] || !fifo_valid[in_slot];
   assign prm        = fifo_data[in_slot];
-  assign a_cur      = !start ? a_row_reg : killed ? 64'd0 : prm[P_AB] ? in_b : prm[P_A+:64];
+  assign a_cur      = start ? a_head[in_slot] : a_row_reg;
   assign plain_cur  = !start ? plain_row_reg : (!killed && prm[P_PLAIN]);
   assign result_cur = !start ? result_row_reg : (killed || prm[P_RESULT]);
   assign busy       = take;
+
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_head
+      assign a_head[s] = (kill[s] || !fifo_valid[s]) ? 64'd0 :
+                         fifo_data[s][P_AB] ? in_b : fifo_data[s][P_A+:64];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -242,9 +251,6 @@ module ozp_mont_pe #(
       b_reg[st] <= b_reg[st-1];
       n_reg[st] <= n_reg[st-1];
     end
-    v1_reg      <= prm[P_V+:64];
-    v2_reg      <= v1_reg;
-    v3_reg      <= v2_reg;
     parity1_reg <= prm[P_PARITY];
     parity2_reg <= parity1_reg;
     parity3_reg <= parity2_reg;
@@ -253,36 +259,26 @@ module ozp_mont_pe #(
     row3_reg    <= row2_reg;
   end
 
-  // STAGE 1, A*B COMPRESS
-  // Row 0 starts from T = 0, so its quotient is (a0*b0 mod 2^64)*n' and
-  // needs no factor from the slot. Its low word is resolved here.
+  // STAGE 1, A*B LOW HALF
+  // The low half is resolved here, so the T word only meets one operand in
+  // stage 2. For column 0 it is also the a*b0 term of the quotient.
   always @(posedge clk) begin
-    ab_sum_reg   <= ab_sum;
-    ab_carry_reg <= ab_carry;
-    u2_reg       <= ab_sum[63:0] + ab_carry[63:0];
+    ab_high_sum_reg   <= ab_sum[127:64];
+    ab_high_carry_reg <= ab_carry[127:64];
+    ab_low_reg        <= {1'b0, ab_sum[63:0]} + {1'b0, ab_carry[63:0]};
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      zero1_reg <= 1'b0;
-      zero2_reg <= 1'b0;
-      zero3_reg <= 1'b0;
-    end else begin
-      zero1_reg <= start && (prm[P_ROW+:LW] == {LW{1'b0}});
-      zero2_reg <= zero1_reg;
-      zero3_reg <= zero2_reg;
-    end
-  end
-
-  // STAGE 2, T WORD ARRIVES, T0*N' TILES
-  // The quotient multiplier takes t0*n' of a row here and q*n0 of the same
-  // row two cycles later. Rows of two words are followed by an idle cycle at
-  // the ring entry, so the two uses never meet.
-  assign low_sum     = {2'b00, in_t} + {2'b00, ab_sum_reg[63:0]} + {2'b00, ab_carry_reg[63:0]};
-  assign high_sum    = {1'b0, ab_sum_reg[127:64]} + {1'b0, ab_carry_reg[127:64]};
+  // STAGE 2, T WORD ARRIVES, QUOTIENT PARTIAL PRODUCTS
+  // q = (t0 + a*b0)*n' mod 2^64 is formed as t0*n' + (a*b0 mod 2^64)*n', so
+  // the T word goes straight into the quotient multiplier. That multiplier
+  // takes t0*n' of a row here and q*n0 of the same row two cycles later. Rows
+  // of two words are followed by an idle cycle at the ring entry, so the two
+  // uses never meet.
+  assign low_sum     = {2'b00, in_t} + {1'b0, ab_low_reg};
+  assign high_sum    = {1'b0, ab_high_sum_reg} + {1'b0, ab_high_carry_reg};
   assign t_np        = nprime[meta_reg[2][M_SLOT]*64+:64];
   assign quot_second = meta_reg[4][M_VALID] && meta_reg[4][M_FIRST];
-  assign quot_a      = quot_second ? q_reg : zero2_reg ? u2_reg : in_t;
+  assign quot_a      = quot_second ? q_reg : in_t;
   assign quot_b      = quot_second ? n_reg[4] : t_np;
 
   ozp_mul64 u_quot (
@@ -293,18 +289,26 @@ module ozp_mont_pe #(
       .carry(quot_carry)
   );
 
+  ozp_mul64_lo u_quot_ab (
+      .clk  (clk),
+      .a    (ab_low_reg[63:0]),
+      .b    (t_np),
+      .sum  (qlo_sum),
+      .carry(qlo_carry)
+  );
+
   always @(posedge clk) begin
     low3_reg  <= low_sum;
     high3_reg <= high_sum;
   end
 
-  // STAGE 3, QUOTIENT, COLUMN PRE-SUM AND Q*N TILES
+  // STAGE 3, QUOTIENT, COLUMN PRE-SUM AND Q*N PARTIAL PRODUCTS
   // Column 0 always sums to zero modulo 2^64 in Montgomery mode, so only its
   // carry is needed, and it follows from t0 + a*b0 without waiting for q*n0.
   assign q_next = meta_reg[3][M_PLAIN] ? 64'd0 :
-                  quot_sum[63:0] + quot_carry[63:0] + (zero3_reg ? 64'd0 : v3_reg);
+                  quot_sum[63:0] + quot_carry[63:0] + qlo_sum + qlo_carry;
   assign carry_u = {1'b0, low3_reg[65:64]} +
-                   {2'b00, !meta_reg[3][M_PLAIN] && (low3_reg[63:0] != 64'd0)};
+                   {2'b00, !meta_reg[3][M_PLAIN] && (|low3_reg[63:0])};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,7 +328,6 @@ module ozp_mont_pe #(
     if (meta_reg[3][M_VALID] && meta_reg[3][M_FIRST]) begin
       q_reg         <= q_next;
       carry_u_reg   <= carry_u;
-      neg_reg       <= 64'd0 - low3_reg[63:0];
       ev_slot_reg   <= meta_reg[3][M_SLOT];
       ev_parity_reg <= parity3_reg;
       ev_row_reg    <= row3_reg;
@@ -352,11 +355,14 @@ module ozp_mont_pe #(
   // STAGE 4, COLUMN ADD
   // Column 1 takes the high half of q*n0 and the column 0 carry straight from
   // the quotient multiplier. Later columns take them from the previous column.
+  // The carry-save halves of q*n0 carry into the high half when their low
+  // halves overflow.
+  assign qn0_low   = {1'b0, quot_sum[63:0]} + {1'b0, quot_carry[63:0]};
+  assign carry_qn0 = qn0_low[64];
   assign second = meta_reg[4][M_VALID] && after_first_reg;
   assign col_high_sum = second ? quot_sum[127:64] : qn_high_reg[63:0];
   assign col_high_carry = second ? {1'b0, quot_carry[127:64]} : {64'd0, qn_high_reg[64]};
-  assign col_carry = second ? {1'b0, carry_u_reg} + {3'd0, neg_reg < quot_sum[63:0]} :
-                     col_carry_reg;
+  assign col_carry = second ? {1'b0, carry_u_reg} + {3'd0, carry_qn0} : col_carry_reg;
 
   always @(*) begin
     col_sum = {1'b0, x4_reg} + {4'd0, qn_sum[63:0]} + {4'd0, qn_carry[63:0]} +

@@ -4,7 +4,7 @@
 module ozp_mont_slot #(
     parameter NUM_PE = 8,
     parameter PE_W   = 3,
-    parameter PRM_W  = 139
+    parameter PRM_W  = 75
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,11 +51,10 @@ module ozp_mont_slot #(
     output wire [63:0] inj_b,
     output wire [63:0] inj_n,
 
-    // FIRST ROW AFTER THE LAST ROW OF THE PREVIOUS PRODUCT
-    output wire            own_rd,
-    output wire            own_first,
-    output wire            own_last,
-    output wire [PE_W-1:0] own_pe,
+    // FIRST ROW CHAINED FROM THE PREVIOUS RESULT
+    output wire            chain_arm,
+    output wire [PE_W-1:0] chain_pe,
+    input  wire            res_begin,
 
     // RESULTS AND ROW EVENTS
     input wire                  res_valid,
@@ -200,7 +199,7 @@ module ozp_mont_slot #(
   wire    [         LW-1:0] b_rd_idx;
   wire    [         LW-1:0] inj_idx;
   wire                      inj_any_rd;
-  wire                      inj_here;
+  wire                      chain_taken;
 
   // RESULTS
   reg     [         LW-1:0] res_idx_reg;
@@ -551,7 +550,6 @@ module ozp_mont_slot #(
       .rst_n        (rst_n),
       .active       (active),
       .len          (len_reg),
-      .nprime       (nprime_reg),
       .chain_ready  (chain_ready_reg),
       .cnt_loaded   (cnt_loaded_reg),
       .cnt_rstart   (cnt_rstart_reg),
@@ -561,6 +559,7 @@ module ozp_mont_slot #(
       .res_take     (res_take),
       .res_first    (res_first),
       .res_t        (res_t),
+      .res_begin    (res_begin),
       .prod_asrc    (tbl_asrc[issue_idx]),
       .prod_akeep   (tbl_akeep[issue_idx]),
       .prod_abank   (tbl_abank[issue_idx]),
@@ -598,11 +597,9 @@ module ozp_mont_slot #(
       .inj_any_rd   (inj_any_rd),
       .inj_b        (inj_b),
       .inj_n        (inj_n),
-      .inj_here     (inj_here),
-      .own_rd       (own_rd),
-      .own_first    (own_first),
-      .own_last     (own_last),
-      .own_pe       (own_pe)
+      .chain_arm    (chain_arm),
+      .chain_pe     (chain_pe),
+      .chain_taken  (chain_taken)
   );
 
   // RESULTS
@@ -644,7 +641,7 @@ module ozp_mont_slot #(
       .load_bank   (rsp_bank),
       .load_first  (rsp_idx == {LW{1'b0}}),
       .load_data   (srsp_data),
-      .issue_valid (inj_start || inj_here),
+      .issue_valid (inj_start || chain_taken),
       .issue_parity(is_parity),
       .issue_asrc  (is_asrc),
       .issue_akeep (is_akeep),

@@ -1,4 +1,4 @@
-// 64 x 64 multiplier from sixteen registered tiles, product left in carry-save form.
+// 64 x 64 multiplier, sixteen 16 x 16 tiles reduced in one carry-save tree and registered.
 module ozp_mul64 (
     input  wire         clk,
     input  wire [ 63:0] a,
@@ -7,61 +7,94 @@ module ozp_mul64 (
     output wire [127:0] carry  // operands presented one cycle earlier
 );
 
-  localparam DIGITS = 4;
   localparam PROD_W = 128;
+  localparam ROWS = 64;
 
-  wire [      31:0] tile    [0:DIGITS*DIGITS-1];
-  wire [PROD_W-1:0] even_row[       0:DIGITS-1];
-  wire [PROD_W-1:0] odd_row [       0:DIGITS-1];
-  wire [PROD_W-1:0] s1;
-  wire [PROD_W-1:0] c1;
-  wire [PROD_W-1:0] s2;
-  wire [PROD_W-1:0] c2;
-  wire [PROD_W-1:0] s3;
-  wire [PROD_W-1:0] c3;
-  wire [PROD_W-1:0] s4;
-  wire [PROD_W-1:0] c4;
-  wire [PROD_W-1:0] s5;
-  wire [PROD_W-1:0] c5;
-
-  // TILES
-  genvar i;
-  genvar j;
-  generate
-    for (i = 0; i < DIGITS; i = i + 1) begin : g_row
-      for (j = 0; j < DIGITS; j = j + 1) begin : g_col
-        ozp_mul16 u_tile (
-            .clk(clk),
-            .a  (a[16*i+:16]),
-            .b  (b[16*j+:16]),
-            .p  (tile[DIGITS*i+j])
-        );
+  // Rows left after each level of 3:2 compression
+  function integer rows_after;
+    input integer rows;
+    input integer levels;
+    integer l;
+    begin
+      rows_after = rows;
+      for (l = 0; l < levels; l = l + 1) begin
+        if (rows_after > 2) begin
+          rows_after = 2 * (rows_after / 3) + rows_after % 3;
+        end
       end
+    end
+  endfunction
 
-      // Tiles 0 and 2 of a row do not overlap, nor do 1 and 3, so each pair
-      // is one vector.
-      assign even_row[i] = {{(PROD_W - 64) {1'b0}}, tile[DIGITS*i+2], tile[DIGITS*i]} << (16 * i);
-      assign odd_row[i]  = {{(PROD_W - 64) {1'b0}}, tile[DIGITS*i+3], tile[DIGITS*i+1]} << (16 * i + 16);
+  function integer level_count;
+    input integer rows;
+    integer n;
+    begin
+      level_count = 0;
+      n = rows;
+      while (n > 2) begin
+        n = 2 * (n / 3) + n % 3;
+        level_count = level_count + 1;
+      end
+    end
+  endfunction
+
+  localparam LEVELS = level_count(ROWS);
+
+  reg [PROD_W-1:0] sum_reg;
+  reg [PROD_W-1:0] carry_reg;
+
+  // PARTIAL PRODUCTS
+  // Row k holds the k-th partial product of the four tiles that share b
+  // digit k / 16. Those tiles do not overlap, so each row is one vector.
+  wire [ROWS*PROD_W-1:0] rows;
+
+  genvar k;
+  generate
+    for (k = 0; k < ROWS; k = k + 1) begin : g_pp
+      assign rows[k*PROD_W+:PROD_W] = {{(PROD_W - 64) {1'b0}}, a & {64{b[k]}}} << k;
     end
   endgenerate
 
   // CARRY-SAVE TREE
   // Every vector is a part of a product below 2^128, so the carries shifted
   // out of bit 127 are always zero.
-  assign s1 = even_row[0] ^ odd_row[0] ^ even_row[1];
-  assign c1 = ((even_row[0] & odd_row[0]) | (even_row[0] & even_row[1]) |
-               (odd_row[0] & even_row[1])) << 1;
-  assign s2 = odd_row[1] ^ even_row[2] ^ odd_row[2];
-  assign c2 = ((odd_row[1] & even_row[2]) | (odd_row[1] & odd_row[2]) |
-               (even_row[2] & odd_row[2])) << 1;
-  assign s3 = s1 ^ c1 ^ s2;
-  assign c3 = ((s1 & c1) | (s1 & s2) | (c1 & s2)) << 1;
-  assign s4 = c2 ^ even_row[3] ^ odd_row[3];
-  assign c4 = ((c2 & even_row[3]) | (c2 & odd_row[3]) | (even_row[3] & odd_row[3])) << 1;
-  assign s5 = s3 ^ c3 ^ s4;
-  assign c5 = ((s3 & c3) | (s3 & s4) | (c3 & s4)) << 1;
+  genvar l;
+  genvar g;
+  generate
+    for (l = 0; l < LEVELS; l = l + 1) begin : g_level
+      localparam IN_ROWS = rows_after(ROWS, l);
+      localparam GROUPS = IN_ROWS / 3;
+      localparam OUT_ROWS = rows_after(ROWS, l + 1);
+      wire [ IN_ROWS*PROD_W-1:0] in_rows;
+      wire [OUT_ROWS*PROD_W-1:0] out_rows;
 
-  assign sum = s5 ^ c5 ^ c4;
-  assign carry = ((s5 & c5) | (s5 & c4) | (c5 & c4)) << 1;
+      if (l == 0) begin : g_first
+        assign in_rows = rows;
+      end else begin : g_next
+        assign in_rows = g_level[l-1].out_rows;
+      end
+
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_add
+        wire [PROD_W-1:0] x = in_rows[(3*g)*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] y = in_rows[(3*g+1)*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] z = in_rows[(3*g+2)*PROD_W+:PROD_W];
+        assign out_rows[(2*g)*PROD_W+:PROD_W]   = x ^ y ^ z;
+        assign out_rows[(2*g+1)*PROD_W+:PROD_W] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+
+      if (IN_ROWS > 3 * GROUPS) begin : g_pass
+        assign out_rows[(2*GROUPS)*PROD_W+:(IN_ROWS-3*GROUPS)*PROD_W] =
+            in_rows[(3*GROUPS)*PROD_W+:(IN_ROWS-3*GROUPS)*PROD_W];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    sum_reg   <= g_level[LEVELS-1].out_rows[0+:PROD_W];
+    carry_reg <= g_level[LEVELS-1].out_rows[PROD_W+:PROD_W];
+  end
+
+  assign sum   = sum_reg;
+  assign carry = carry_reg;
 
 endmodule
