@@ -457,29 +457,114 @@ Montgomery array
 The array is a ring of ``NUM_PE`` processing elements. Each computes one row of
 word-level CIOS multiplication, T = (T + a_i·B + q_i·N) / 2^64, one column per
 cycle. Rows of a product go to successive elements, and row i+1 starts in the
-next element as soon as row i has produced its lowest output word. T, B and N
-words travel with the row. The last element's output returns to element 0
-through a wrap FIFO sized for two rows of the largest product.
+next element as soon as row i has produced its lowest output word. The B and N
+words of a column travel with it as a beat, and its T word follows the beat by
+two cycles. The last element's output returns to element 0 through the wrap,
+which holds a FIFO sized for two rows of the largest product.
 
-* Each element has two 64 × 64 multipliers (a_i·b_j and q_i·n_j), each sixteen
-  pipelined 16 × 16 tiles with carry-save accumulation, a quotient multiplier
-  for q_i = (t_0 + a_i·b_0)·n' mod 2^64, and one 64-bit carry-propagate adder.
-  Because q_i·n_0 and q_i·n_1 must be formed in the same cycle while the a·b
-  multiplier has no spare cycle, the quotient multiplier is a full sixteen-tile
-  unit that also forms q_i·n_0 (48 tiles per element). Each slot adds a ten-tile
-  low-half multiplier for b_0·n' and a_i·(b_0·n').
-* The row-to-row skew D is 4 cycles: tiles for t_0·n', compress and add to
-  q_i, tiles for q_i·n_0 and q_i·n_1 on both multipliers, compress and add to
-  the next lowest word. The a_i·b_j products do not depend on q and are computed
-  ahead.
-* One chain alone advances one row every max(D, L/8) cycles for eight
-  elements.
-* Row 0 of a product starts from T = 0, so its quotient (a_0·b_0 mod 2^64)·n'
-  is formed in the element. When the chain has L ≥ ``NUM_PE``, the first row of
-  a product starts on the element after the previous product's last row, fed by
-  the slot, and the ring entry leaves six idle cycles where such a row would
-  otherwise collide with a re-entering row. Two chains interleave row by row and fill the elements when
-  8 D ≤ L_0 + L_1.
+Processing element
+------------------
+
+Every multiplier in an element is a 64 × 64 unit whose sixteen 16 × 16 tiles
+are reduced in one carry-save tree and registered as a sum and carry pair, so
+a product costs one cycle and no carry-propagate adder. An element has three
+full units (a_i·b_j, the quotient unit and q_i·n_j) and two low-half units. The
+quotient is formed in the element as
+
+  q_i = t_0·n' + s·n' + c·n' mod 2^64,
+
+where s + c is a_i·b_0 in carry-save form, so the slot only supplies the A
+word of each row and the T word goes straight into a multiplier. The quotient
+unit also forms q_i·n_0 two cycles later, because q_i·n_0 and q_i·n_1 are
+needed in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work for a beat
+   * - 0
+     - Row start, A word picked from the slot's parameter queue (or the B word
+       of column 0 for a squaring), beat registered
+   * - 1
+     - a_i·b_j
+   * - 2
+     - T word arrives. t_0·n' and the two low-half units for column 0. Low and
+       high halves of a_i·b_j resolved
+   * - 3
+     - q_i from six carry-save words. Column pre-sum t_j + a_i·b_j + high part
+       of the column before. q_i·n_j
+   * - 4
+     - Column add, T word out two cycles after the beat
+
+* The row-to-row skew D is 4 cycles. The loop runs from the T word through
+  t_0·n', the quotient add, q_i·n_0 and q_i·n_1, and the column add of column 1,
+  which is the next row's T word. The a_i·b_j products do not depend on q.
+* Column 0 sums to zero modulo 2^64 in Montgomery mode, so only its carry is
+  needed. It is t_0 + a_i·b_0 being nonzero, plus the carry between the low
+  halves of the q_i·n_0 sum and carry words.
+* The last word of a row is added in the cycle of the next row's column 0,
+  which leaves no stage unused at the row boundary. An element takes the first
+  beat of its next row in the cycle after the last beat of its current one.
+* Each element keeps a two-entry parameter queue per slot (A word, plain,
+  result and parity flags, row index). A row that starts without parameters,
+  or one of a flushed slot, is marked as a result row and leaves the ring at
+  the next element.
+* Every beat input is registered before it meets a multiplier, and only the T
+  word enters one directly. That is the element's only input path through a
+  multiplier.
+
+Row order and the wrap
+----------------------
+
+A row from the last element goes on to element 0 as soon as element 0 is free.
+The wrap keeps a count of the cycles that element 0 is already committed for
+(beats plus one idle cycle after a row of two words, because the quotient unit
+is used twice per row two cycles apart).
+
+* A row that finds element 0 free, or free within two cycles, passes through
+  a two-stage delay line with its T words. A longer wait goes through the FIFO,
+  whose read takes three cycles, and the pick is timed so that the row enters
+  as soon as element 0 is free.
+* Queued rows and the slots' first rows are picked in round robin.
+* Rows wait only at the entry to element 0. Between elements a row never
+  waits.
+* Each FIFO entry keeps its beat's slot, first and last flags, and a queued
+  row is issued beat by beat with them. A row that a fault has cut short gets
+  its last flag when the next row starts or the beats stop. A fault in one
+  slot's row therefore never moves beats of the other slot, and the per-slot
+  beat counts that hold a flushed slot always return to zero.
+
+One chain alone advances one row every max(D, L/8) cycles for eight elements,
+and a product boundary adds at most four cycles. Two chains interleave row by
+row and fill the elements when 8 D ≤ L_0 + L_1.
+
+Chained products
+----------------
+
+A product whose B operand is the previous result starts without a drain.
+
+* When the chain has L ≥ ``NUM_PE`` and the previous product's last row runs on
+  an element other than the last one, row 0 starts on the next element and
+  takes the result words of that element as its B stream, with T = 0. It
+  starts two cycles after where a further row of the previous product would
+  have started, because the result word leaves the element two cycles after
+  its beat. This shift is the only cost of a product boundary.
+* The slot arms such a row by pushing its parameters to that element before
+  the previous result begins, and the array starts it with result word 0. A
+  row that cannot be armed in time enters at element 0 instead, fed by the
+  slot from its result buffer once the previous result has begun.
+* The rows after row 0 in that round run two cycles late as well. The next row
+  to enter element 0 after such a round therefore waits two more cycles,
+  unless its own round shifts at the same element or an earlier one, so that
+  it never meets the shifted row.
+* A squaring takes a_0 from the B stream, and the following A words from the
+  result tap as they arrive, or from the slot's result buffer when the row
+  parameters are behind.
+
+Slot buffers and checks
+-----------------------
+
 * Each slot has a modulus buffer, a result buffer of 130 words, double-buffered
   A and B stages, and n'.
 * Residue check: per product the slot accumulates residues mod 2^16 − 1 of A, B,

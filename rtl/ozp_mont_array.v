@@ -54,6 +54,10 @@ module ozp_mont_array #(
   wire    [       NS-1:0] slot_holds;
 
   // CHAINED FIRST ROWS
+  // Read by the bound ring checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [   NUM_PE-1:0] link_chain;  // a chained row enters this element
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [       NS-1:0] chain_arm;
   wire    [  NS*PE_W-1:0] chain_pe;
   reg     [       NS-1:0] res_begin;
@@ -70,10 +74,7 @@ module ozp_mont_array #(
   wire    [   NUM_PE-1:0] pe_out_valid;
   wire    [   NUM_PE-1:0] pe_out_slot;
   wire    [   NUM_PE-1:0] pe_out_first;
-  // The wrap entry counts beats itself
-  /* verilator lint_off UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_out_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_out_result;
   wire    [NUM_PE*64-1:0] pe_out_b;
   wire    [NUM_PE*64-1:0] pe_out_n;
@@ -216,6 +217,7 @@ module ozp_mont_array #(
       .in_valid (pe_out_valid[NUM_PE-1]),
       .in_slot  (pe_out_slot[NUM_PE-1]),
       .in_first (pe_out_first[NUM_PE-1]),
+      .in_last  (pe_out_last[NUM_PE-1]),
       .in_result(pe_out_result[NUM_PE-1]),
       .in_b     (pe_out_b[(NUM_PE-1)*64+:64]),
       .in_n     (pe_out_n[(NUM_PE-1)*64+:64]),
@@ -236,6 +238,7 @@ module ozp_mont_array #(
   );
 
   assign pe_in_result[0] = 1'b0;
+  assign link_chain[0]   = 1'b0;
 
   // RESULT WORD 0 OF EACH SLOT
   // A slot arms a chained first row only before its previous result begins.
@@ -286,6 +289,7 @@ module ozp_mont_array #(
           end
         end
 
+        assign link_chain[gp] = chain_on;
         assign pe_in_valid[gp] = chain_on || pe_out_valid[gp-1];
         assign pe_in_slot[gp] = chain_on ? chain_slot : pe_out_slot[gp-1];
         assign pe_in_first[gp] = chain_on ? pe_word_first[gp-1] : pe_out_first[gp-1];

@@ -103,17 +103,15 @@ module ozp_mont_pe #(
   reg     [    LW-1:0] row1_reg;
   reg     [    LW-1:0] row2_reg;
   reg     [    LW-1:0] row3_reg;
-  reg     [      64:0] ab_low_reg;
+  reg     [      64:0] ab_low3_reg;
+  reg     [      63:0] t3_reg;
+  reg     [      63:0] np1_reg;
+  reg     [      63:0] np2_reg;
 
   wire    [     127:0] ab_sum;
   wire    [     127:0] ab_carry;
-  reg     [      63:0] ab_high_sum_reg;
-  reg     [      63:0] ab_high_carry_reg;
 
   wire    [      65:0] low_sum;
-  wire    [      64:0] high_sum;
-  wire    [      63:0] t_np;
-  reg     [      65:0] low3_reg;
   reg     [      64:0] high3_reg;
   reg     [      64:0] high_prev_reg;
   reg                  tail_pending_reg;
@@ -123,8 +121,18 @@ module ozp_mont_pe #(
   wire    [      63:0] quot_b;
   wire    [     127:0] quot_sum;
   wire    [     127:0] quot_carry;
-  wire    [      63:0] qlo_sum;
-  wire    [      63:0] qlo_carry;
+  wire    [      63:0] qs_sum;
+  wire    [      63:0] qs_carry;
+  wire    [      63:0] qc_sum;
+  wire    [      63:0] qc_carry;
+  wire    [      63:0] q_sum_1;
+  wire    [      63:0] q_car_1;
+  wire    [      63:0] q_sum_2;
+  wire    [      63:0] q_car_2;
+  wire    [      63:0] q_sum_3;
+  wire    [      63:0] q_car_3;
+  wire    [      63:0] q_sum_4;
+  wire    [      63:0] q_car_4;
   wire    [      63:0] q_next;
   wire    [       2:0] carry_u;
   // Only the carry out of the low half is used
@@ -184,17 +192,16 @@ module ozp_mont_pe #(
     end
   endgenerate
 
-  // STAGE 0, ROW START AND A*B PARTIAL PRODUCTS
+  // STAGE 0, ROW START
   // A row of a flushed slot, or one whose parameters are missing, is marked
   // as a result row so that it leaves the ring at the next element. A missing
-  // parameter then shows up as a short product in the length check. The A
-  // word is chosen per slot ahead of the slot select, to keep the select
-  // short in front of the multiplier.
+  // parameter then shows up as a short product in the length check. Every
+  // beat input is registered before it meets a multiplier.
   assign take       = in_valid && !in_result;
   assign start      = take && in_first;
   assign killed     = kill[in_slot] || !fifo_valid[in_slot];
   assign prm        = fifo_data[in_slot];
-  assign a_cur      = start ? a_head[in_slot] : a_row_reg;
+  assign a_cur      = a_head[in_slot];
   assign plain_cur  = !start ? plain_row_reg : (!killed && prm[P_PLAIN]);
   assign result_cur = !start ? result_row_reg : (killed || prm[P_RESULT]);
   assign busy       = take;
@@ -222,14 +229,6 @@ module ozp_mont_pe #(
     end
   end
 
-  ozp_mul64 u_ab (
-      .clk  (clk),
-      .a    (a_cur),
-      .b    (in_b),
-      .sum  (ab_sum),
-      .carry(ab_carry)
-  );
-
   // PIPELINE FLAGS AND OPERANDS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -251,6 +250,9 @@ module ozp_mont_pe #(
       b_reg[st] <= b_reg[st-1];
       n_reg[st] <= n_reg[st-1];
     end
+    np1_reg     <= nprime[in_slot*64+:64];
+    np2_reg     <= np1_reg;
+    t3_reg      <= in_t;
     parity1_reg <= prm[P_PARITY];
     parity2_reg <= parity1_reg;
     parity3_reg <= parity2_reg;
@@ -259,27 +261,26 @@ module ozp_mont_pe #(
     row3_reg    <= row2_reg;
   end
 
-  // STAGE 1, A*B LOW HALF
-  // The low half is resolved here, so the T word only meets one operand in
-  // stage 2. For column 0 it is also the a*b0 term of the quotient.
-  always @(posedge clk) begin
-    ab_high_sum_reg   <= ab_sum[127:64];
-    ab_high_carry_reg <= ab_carry[127:64];
-    ab_low_reg        <= {1'b0, ab_sum[63:0]} + {1'b0, ab_carry[63:0]};
-  end
+  // STAGE 1, A*B PARTIAL PRODUCTS
+  // The A word of the row sits in a_row_reg from the row's first beat on, and
+  // is overwritten only at the end of the cycle that starts the next row.
+  ozp_mul64 u_ab (
+      .clk  (clk),
+      .a    (a_row_reg),
+      .b    (b_reg[1]),
+      .sum  (ab_sum),
+      .carry(ab_carry)
+  );
 
   // STAGE 2, T WORD ARRIVES, QUOTIENT PARTIAL PRODUCTS
-  // q = (t0 + a*b0)*n' mod 2^64 is formed as t0*n' + (a*b0 mod 2^64)*n', so
-  // the T word goes straight into the quotient multiplier. That multiplier
-  // takes t0*n' of a row here and q*n0 of the same row two cycles later. Rows
-  // of two words are followed by an idle cycle at the ring entry, so the two
-  // uses never meet.
-  assign low_sum     = {2'b00, in_t} + {1'b0, ab_low_reg};
-  assign high_sum    = {1'b0, ab_high_sum_reg} + {1'b0, ab_high_carry_reg};
-  assign t_np        = nprime[meta_reg[2][M_SLOT]*64+:64];
+  // q = (t0 + a*b0)*n' mod 2^64 is formed as t0*n' + (a*b0 mod 2^64)*n', with
+  // a*b0 still in carry-save form, so the T word goes straight into the
+  // quotient multiplier. That multiplier takes t0*n' of a row here and q*n0
+  // of the same row two cycles later. Rows of two words are followed by an
+  // idle cycle at the ring entry, so the two uses never meet.
   assign quot_second = meta_reg[4][M_VALID] && meta_reg[4][M_FIRST];
   assign quot_a      = quot_second ? q_reg : in_t;
-  assign quot_b      = quot_second ? n_reg[4] : t_np;
+  assign quot_b      = quot_second ? n_reg[4] : np2_reg;
 
   ozp_mul64 u_quot (
       .clk  (clk),
@@ -289,26 +290,44 @@ module ozp_mont_pe #(
       .carry(quot_carry)
   );
 
-  ozp_mul64_lo u_quot_ab (
+  ozp_mul64_lo u_quot_abs (
       .clk  (clk),
-      .a    (ab_low_reg[63:0]),
-      .b    (t_np),
-      .sum  (qlo_sum),
-      .carry(qlo_carry)
+      .a    (ab_sum[63:0]),
+      .b    (np2_reg),
+      .sum  (qs_sum),
+      .carry(qs_carry)
+  );
+
+  ozp_mul64_lo u_quot_abc (
+      .clk  (clk),
+      .a    (ab_carry[63:0]),
+      .b    (np2_reg),
+      .sum  (qc_sum),
+      .carry(qc_carry)
   );
 
   always @(posedge clk) begin
-    low3_reg  <= low_sum;
-    high3_reg <= high_sum;
+    ab_low3_reg <= {1'b0, ab_sum[63:0]} + {1'b0, ab_carry[63:0]};
+    high3_reg   <= {1'b0, ab_sum[127:64]} + {1'b0, ab_carry[127:64]};
   end
 
   // STAGE 3, QUOTIENT, COLUMN PRE-SUM AND Q*N PARTIAL PRODUCTS
   // Column 0 always sums to zero modulo 2^64 in Montgomery mode, so only its
   // carry is needed, and it follows from t0 + a*b0 without waiting for q*n0.
-  assign q_next = meta_reg[3][M_PLAIN] ? 64'd0 :
-                  quot_sum[63:0] + quot_carry[63:0] + qlo_sum + qlo_carry;
-  assign carry_u = {1'b0, low3_reg[65:64]} +
-                   {2'b00, !meta_reg[3][M_PLAIN] && (|low3_reg[63:0])};
+  assign q_sum_1 = quot_sum[63:0] ^ quot_carry[63:0] ^ qs_sum;
+  assign q_car_1 = ((quot_sum[63:0] & quot_carry[63:0]) | (quot_sum[63:0] & qs_sum) |
+                    (quot_carry[63:0] & qs_sum)) << 1;
+  assign q_sum_2 = qs_carry ^ qc_sum ^ qc_carry;
+  assign q_car_2 = ((qs_carry & qc_sum) | (qs_carry & qc_carry) | (qc_sum & qc_carry)) << 1;
+  assign q_sum_3 = q_sum_1 ^ q_car_1 ^ q_sum_2;
+  assign q_car_3 = ((q_sum_1 & q_car_1) | (q_sum_1 & q_sum_2) | (q_car_1 & q_sum_2)) << 1;
+  assign q_sum_4 = q_sum_3 ^ q_car_3 ^ q_car_2;
+  assign q_car_4 = ((q_sum_3 & q_car_3) | (q_sum_3 & q_car_2) | (q_car_3 & q_car_2)) << 1;
+  assign q_next  = meta_reg[3][M_PLAIN] ? 64'd0 : q_sum_4 + q_car_4;
+
+  assign low_sum = {2'b00, t3_reg} + {1'b0, ab_low3_reg};
+  assign carry_u = {1'b0, low_sum[65:64]} +
+                   {2'b00, !meta_reg[3][M_PLAIN] && (|low_sum[63:0])};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -332,13 +351,13 @@ module ozp_mont_pe #(
       ev_parity_reg <= parity3_reg;
       ev_row_reg    <= row3_reg;
       ev_q_reg      <= q_next;
-      ev_low_reg    <= low3_reg[63:0];
+      ev_low_reg    <= low_sum[63:0];
     end
     if (meta_reg[3][M_VALID]) begin
       high_prev_reg <= high3_reg;
     end
     if (meta_reg[3][M_VALID] && !meta_reg[3][M_FIRST]) begin
-      x4_reg <= {1'b0, low3_reg} + {2'b00, high_prev_reg};
+      x4_reg <= {3'b000, t3_reg} + {2'b00, ab_low3_reg} + {2'b00, high_prev_reg};
     end else begin
       x4_reg <= {2'b00, high_prev_reg};
     end

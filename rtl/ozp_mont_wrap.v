@@ -14,6 +14,7 @@ module ozp_mont_wrap #(
     input wire        in_valid,
     input wire        in_slot,
     input wire        in_first,
+    input wire        in_last,
     input wire        in_result,
     input wire [63:0] in_b,
     input wire [63:0] in_n,
@@ -61,7 +62,7 @@ module ozp_mont_wrap #(
   // Kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire               desc_ready;
-  wire    [     2:0] desc_count;
+  wire    [     3:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [   127:0] bn_rd_data;
   wire    [    63:0] t_rd_data;
@@ -74,6 +75,20 @@ module ozp_mont_wrap #(
   reg     [  AW-1:0] wr_ptr_reg;
   reg     [  AW-1:0] rd_ptr_reg;
   reg     [    AW:0] slot_count_reg [0:NS-1];
+
+  // Beat flags of the FIFO, kept per entry so that a row cut short by a
+  // fault stays with its own slot
+  localparam F_SLOT = 0;
+  localparam F_FIRST = 1;
+  localparam F_LAST = 2;
+  reg     [     2:0] flag_reg       [0:DEPTH-1];
+  reg                open_reg;  // the last beat pushed did not end its row
+  wire               frag_start;
+  wire               frag_close;
+  wire               head_last;
+  wire               head_slot;
+  wire               head_first;
+  wire               fifo_ready;
 
   wire    [NREQ-1:0] req;
   wire    [NREQ-1:0] grant;
@@ -191,10 +206,10 @@ module ozp_mont_wrap #(
   assign cut_offset = cut_shared ? occ_reg : block_reg;
   assign cut_start  = in_valid && !in_result && in_first && fifo_empty && !cut_active_reg &&
                       !run_active_reg && (inj_req == {NS{1'b0}}) && (cut_offset <= MAX_DELAY);
-  assign cut_beat   = cut_start || cut_active_reg;
+  assign cut_beat   = cut_start || (cut_active_reg && in_valid && !in_result && !in_first);
   assign cut_delay  = cut_start ? cut_offset[1:0] : cut_delay_reg;
-  assign cut_last   = cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
-                                  (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1});
+  assign cut_last   = in_last || (cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
+                                            (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1}));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,12 +218,14 @@ module ozp_mont_wrap #(
       cut_delay_reg  <= 2'd0;
     end else begin
       if (cut_start) begin
-        cut_active_reg <= (cut_len != {{(LW - 1) {1'b0}}, 1'b1});
+        cut_active_reg <= !cut_last;
         cut_left_reg   <= cut_len - 1'b1;
         cut_delay_reg  <= cut_offset[1:0];
-      end else if (cut_active_reg) begin
-        cut_active_reg <= (cut_left_reg != {{(LW - 1) {1'b0}}, 1'b1});
+      end else if (cut_beat) begin
+        cut_active_reg <= !cut_last;
         cut_left_reg   <= cut_left_reg - 1'b1;
+      end else begin
+        cut_active_reg <= 1'b0;
       end
     end
   end
@@ -240,6 +257,36 @@ module ozp_mont_wrap #(
   // Result rows leave the ring at the taps and are never pushed. B and N are
   // written with the beat and T two cycles later, as the elements pass them.
   assign push = in_valid && !in_result && !cut_beat;
+
+  // A row in the FIFO starts with a first beat, after a last beat, or after a
+  // cycle without a push. A row that stops without its last beat gets its
+  // last flag when the next row starts or the beats stop, so that every row
+  // held has one descriptor and ends.
+  assign frag_start = push && (in_first || !open_reg);
+  assign frag_close = open_reg && (!push || in_first);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+    end else begin
+      open_reg <= push ? !in_last : 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frag_close) begin
+      flag_reg[wr_ptr_reg-1'b1][F_LAST] <= 1'b1;
+    end
+    if (push) begin
+      flag_reg[wr_ptr_reg] <= {in_last, frag_start, in_slot};
+    end
+  end
+
+  // The head entry may be closed in the cycle it is read
+  assign head_slot  = flag_reg[rd_ptr_reg][F_SLOT];
+  assign head_first = flag_reg[rd_ptr_reg][F_FIRST];
+  assign head_last  = flag_reg[rd_ptr_reg][F_LAST] ||
+                      (frag_close && (rd_ptr_reg == wr_ptr_reg - 1'b1));
 
   ozp_ram_2p #(
       .DEPTH(DEPTH),
@@ -289,16 +336,17 @@ module ozp_mont_wrap #(
   end
 
   // Row descriptors, one per row held. A slot has at most one row waiting
-  // here at a time, so four entries leave room for rows being drained.
+  // here at a time, so eight entries leave room for rows being drained and
+  // for rows cut short by a fault.
   ozp_fifo #(
       .WIDTH(1),
-      .DEPTH(4),
-      .AW   (2)
+      .DEPTH(8),
+      .AW   (3)
   ) u_desc (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (push && in_first),
+      .in_valid (frag_start),
       .in_ready (desc_ready),
       .in_data  (in_slot),
       .out_valid(desc_valid),
@@ -329,12 +377,16 @@ module ozp_mont_wrap #(
   );
 
   assign desc_pop = pick && grant[0];
-  assign issue = run_active_reg || pick;
+  // A queued row is issued beat by beat with the flags each beat was pushed
+  // with, and never beyond the beats held.
+  assign fifo_ready = !fifo_empty;
   assign issue_src = run_active_reg ? run_src_reg : grant_id;
-  assign issue_slot = run_active_reg ? run_slot_reg :
-                      (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
-  assign issue_left = run_active_reg ? run_left_reg : len[issue_slot*LW+:LW];
-  assign issue_last = (issue_left == {{(LW - 1) {1'b0}}, 1'b1});
+  assign issue = (run_active_reg && ((run_src_reg != SRC_WRAP) || fifo_ready)) || pick;
+  assign issue_slot = (issue_src == SRC_WRAP) ? head_slot : run_active_reg ? run_slot_reg :
+                      (grant_id == 2'd2);
+  assign issue_left = run_active_reg ? run_left_reg : len[pick_slot*LW+:LW];
+  assign issue_last = (issue_left == {{(LW - 1) {1'b0}}, 1'b1}) ||
+                      ((issue_src == SRC_WRAP) && head_last);
   assign pop = issue && (issue_src == SRC_WRAP);
 
   genvar s;
@@ -454,6 +506,10 @@ module ozp_mont_wrap #(
       occ_reg   <= entry_end;
       block_reg <= entry_gap ? entry_end + CHAIN_GAP :
                    (block_step > entry_end) ? block_step : entry_end;
+    end else if (issue) begin
+      // A queued row that runs longer than its length keeps the entry busy
+      occ_reg   <= (occ_step < PICK_DELAY) ? PICK_DELAY : occ_step;
+      block_reg <= (block_step < PICK_DELAY) ? PICK_DELAY : block_step;
     end else begin
       occ_reg   <= occ_step;
       block_reg <= block_step;
@@ -474,7 +530,7 @@ module ozp_mont_wrap #(
   always @(posedge clk) begin
     beat_src_reg   <= issue_src;
     beat_slot_reg  <= issue_slot;
-    beat_first_reg <= !run_active_reg;
+    beat_first_reg <= (issue_src == SRC_WRAP) ? head_first : !run_active_reg;
     beat_last_reg  <= issue_last;
     out_slot_reg   <= beat_slot_reg;
     out_first_reg  <= beat_first_reg;

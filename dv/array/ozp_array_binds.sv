@@ -26,3 +26,15 @@ bind ozp_mont_array ozp_store_port_chk #(
     .sreq_wdata(sreq_wdata),
     .srsp_valid(srsp_valid)
 );
+
+bind ozp_mont_array ozp_array_ring_chk #(
+    .NUM_PE(NUM_PE)
+) u_ring_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .link_chain    (link_chain),
+    .pe_out_valid  (pe_out_valid),
+    .pe_out_result (pe_out_result),
+    .wrap_cut_valid(u_wrap.cut_out_valid),
+    .wrap_reg_valid(u_wrap.out_valid_reg)
+);

@@ -302,7 +302,9 @@ void test_both_slots(Suite& suite, Bench& bench, int rounds, int max_len) {
     int len1 = 2 + static_cast<int>(rng() % (max_len - 1));
     int bank0 = 0, bank1 = 1;
     BankPart part0 = BankPart::kWhole, part1 = BankPart::kWhole;
-    if (r % 3 == 2) {
+    // With two elements the slots drift apart more, so more rounds share a bank
+    bool shared = r % 3 == 2 || (kNumPe < 8 && r % 3 == 0);
+    if (shared) {
       // one bank for both, so the store grants the two slots in turn
       ctx0 = ctx1 = 3;
       bank0 = bank1 = 0;

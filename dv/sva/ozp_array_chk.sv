@@ -65,9 +65,10 @@ module ozp_array_chk (
       end
 
       // COMMAND CHANNEL
+      // A flush discards the command, so its valid may drop in the flush cycle
       a_cmd_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          waiting_reg |-> cmd_valid[slot] && cmd == cmd_reg)
+          waiting_reg |-> flush[slot] || (cmd_valid[slot] && cmd == cmd_reg))
       else $error("slot %0d command withdrawn or changed before cmd_ready", slot);
 
       a_start_when_free :
