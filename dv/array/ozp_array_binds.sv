@@ -36,5 +36,13 @@ bind ozp_mont_array ozp_array_ring_chk #(
     .pe_out_valid  (pe_out_valid),
     .pe_out_result (pe_out_result),
     .wrap_cut_valid(u_wrap.cut_out_valid),
-    .wrap_reg_valid(u_wrap.out_valid_reg)
+    .wrap_reg_valid(u_wrap.out_valid_reg),
+    .wrap_push     (u_wrap.push),
+    .wrap_pop      (u_wrap.pop),
+    .wrap_empty    (u_wrap.fifo_empty),
+    .wrap_desc_push(u_wrap.frag_start),
+    .wrap_desc_ready(u_wrap.desc_ready),
+    .issue_queue_push({g_slot[1].u_slot.u_issue.pf_push, g_slot[0].u_slot.u_issue.pf_push}),
+    .issue_queue_ready({g_slot[1].u_slot.u_issue.pf_in_ready,
+                        g_slot[0].u_slot.u_issue.pf_in_ready})
 );
