@@ -115,6 +115,11 @@ module ozp_mont_wrap #(
   wire               cut_beat;
   wire    [  LW-1:0] cut_len;
   wire    [    LW:0] cut_offset;
+  reg     [    LW:0] slot_offset    [0:NS-1];
+  reg     [  NS-1:0] slot_cut_ok;
+  reg     [  NS-1:0] slot_straight;
+  wire               cut_free;
+  wire               straight;
   reg                cut_active_reg;
   reg     [  LW-1:0] cut_left_reg;
   reg     [     1:0] cut_delay_reg;
@@ -171,7 +176,6 @@ module ozp_mont_wrap #(
   reg     [    LW:0] bound_after    [0:NS-1];
   reg     [  NS-1:0] shared_next;
   wire    [    LW:0] cut_bound;
-  wire               cut_shared;
   wire               pick_slot;
   wire    [    LW:0] pick_bound;
   wire               pick_shared;
@@ -202,10 +206,25 @@ module ozp_mont_wrap #(
   assign fifo_empty = (wr_ptr_reg == rd_ptr_reg);
   assign cut_len    = len[in_slot*LW+:LW];
   assign cut_bound  = bound_reg[in_slot];
-  assign cut_shared = shared_reg[in_slot];
-  assign cut_offset = cut_shared ? occ_reg : block_reg;
-  assign cut_start  = in_valid && !in_result && in_first && fifo_empty && !cut_active_reg &&
-                      !run_active_reg && (inj_req == {NS{1'b0}}) && (cut_offset <= MAX_DELAY);
+  // The offsets are compared per slot before the slot of the arriving beat
+  // picks one, to keep the path from the last element to element 0 short.
+  always @(*) begin
+    for (k = 0; k < NS; k = k + 1) begin
+      slot_offset[k]   = shared_reg[k] ? occ_reg : block_reg;
+      slot_cut_ok[k]   = (slot_offset[k] <= MAX_DELAY);
+      slot_straight[k] = (slot_offset[k] == {(LW + 1) {1'b0}});
+    end
+  end
+
+  assign cut_offset = slot_offset[in_slot];
+  assign cut_free   = fifo_empty && !cut_active_reg && !run_active_reg;
+  assign cut_start  = in_valid && !in_result && in_first && cut_free &&
+                      (inj_req == {NS{1'b0}}) && slot_cut_ok[in_slot];
+
+  // A beat goes straight to element 0 in this cycle
+  assign straight   = (cut_start && slot_straight[in_slot]) ||
+                      (cut_active_reg && (cut_delay_reg == 2'd0) && in_valid && !in_result &&
+                       !in_first);
   assign cut_beat   = cut_start || (cut_active_reg && in_valid && !in_result && !in_first);
   assign cut_delay  = cut_start ? cut_offset[1:0] : cut_delay_reg;
   assign cut_last   = in_last || (cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
@@ -550,16 +569,19 @@ module ozp_mont_wrap #(
     end
   end
 
-  // Cut beats, straight or from the delay line
+  // Cut beats, straight or from the delay line. The occupancy count never
+  // lets two of them meet, and the straight beat is tested last because its
+  // select arrives last.
   always @(*) begin
-    cut_out_valid = 1'b1;
-    out_src       = OS_CUT0;
-    cut_out_slot  = in_slot;
-    cut_out_first = cut_start;
-    cut_out_last  = cut_last;
-    cut_out_b     = in_b;
-    cut_out_n     = in_n;
+    cut_out_valid = 1'b0;
+    out_src       = out_valid_reg ? OS_REG : OS_NONE;
+    cut_out_slot  = line_slot_reg[0];
+    cut_out_first = line_first_reg[0];
+    cut_out_last  = line_last_reg[0];
+    cut_out_b     = line_b_reg[0];
+    cut_out_n     = line_n_reg[0];
     if (line_valid_reg[1]) begin
+      cut_out_valid = 1'b1;
       out_src       = OS_CUT2;
       cut_out_slot  = line_slot_reg[1];
       cut_out_first = line_first_reg[1];
@@ -567,15 +589,17 @@ module ozp_mont_wrap #(
       cut_out_b     = line_b_reg[1];
       cut_out_n     = line_n_reg[1];
     end else if (line_valid_reg[0] && !line_two_reg) begin
+      cut_out_valid = 1'b1;
       out_src       = OS_CUT1;
-      cut_out_slot  = line_slot_reg[0];
-      cut_out_first = line_first_reg[0];
-      cut_out_last  = line_last_reg[0];
-      cut_out_b     = line_b_reg[0];
-      cut_out_n     = line_n_reg[0];
-    end else if (!(cut_beat && (cut_delay == 2'd0))) begin
-      cut_out_valid = 1'b0;
-      out_src       = out_valid_reg ? OS_REG : OS_NONE;
+    end
+    if (straight) begin
+      cut_out_valid = 1'b1;
+      out_src       = OS_CUT0;
+      cut_out_slot  = in_slot;
+      cut_out_first = cut_start;
+      cut_out_last  = cut_last;
+      cut_out_b     = in_b;
+      cut_out_n     = in_n;
     end
   end
 
