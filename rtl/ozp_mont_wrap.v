@@ -182,11 +182,17 @@ module ozp_mont_wrap #(
   wire    [    LW:0] pick_offset;
   wire               entry_valid;
   wire               entry_slot;
-  wire    [  LW-1:0] entry_row;
   wire    [    LW:0] entry_bound;
   wire    [  LW-1:0] entry_len;
-  wire    [    LW:0] entry_sum;
-  wire    [  LW-1:0] entry_next;
+  wire               entry_queued;
+  reg     [  LW-1:0] entry_next;
+  reg     [  LW-1:0] next_queued    [0:NS-1];
+  reg     [  LW-1:0] next_first     [0:NS-1];
+  reg     [    LW:0] bound_queued   [0:NS-1];
+  reg     [    LW:0] bound_first    [0:NS-1];
+  reg     [    LW:0] after_bound;
+  reg     [NS*NS-1:0] shared_if;
+  integer            e;
 
   // ENTRY OCCUPANCY
   // A row may start its beats at element 0 only once every beat committed
@@ -468,6 +474,16 @@ module ozp_mont_wrap #(
     end
   endfunction
 
+  function automatic [LW-1:0] row_after;  // row of the slot's next entry
+    input [LW-1:0] row;
+    input [LW-1:0] length;
+    reg [LW:0] sum;
+    begin
+      sum       = {1'b0, row} + PE_COUNT[LW:0];
+      row_after = (sum >= {1'b0, length}) ? sum[LW-1:0] - length : sum[LW-1:0];
+    end
+  endfunction
+
   // The candidates' flags are registered per slot, because a cut-through
   // decision feeds element 0 in the same cycle.
   assign pick_slot = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
@@ -478,20 +494,28 @@ module ozp_mont_wrap #(
   assign entry_slot = cut_start ? in_slot : pick_slot;
   assign entry_bound = cut_start ? cut_bound : pick_bound;
   assign entry_len = len[entry_slot*LW+:LW];
-  assign entry_row = (cut_start || (grant_id == SRC_WRAP)) ? next_row_reg[entry_slot] : {LW{1'b0}};
-  assign entry_sum = {1'b0, entry_row} + PE_COUNT[LW:0];
-  assign entry_next  = (entry_sum >= {1'b0, entry_len}) ? entry_sum[LW-1:0] - entry_len :
-                       entry_sum[LW-1:0];
+  assign entry_queued = cut_start || (grant_id == SRC_WRAP);
 
+  // Every outcome is worked out per entering slot from registers and lengths,
+  // and the entering slot only selects among them.
   always @(*) begin
+    for (e = 0; e < NS; e = e + 1) begin
+      next_queued[e]  = row_after(next_row_reg[e], len[e*LW+:LW]);
+      next_first[e]   = row_after({LW{1'b0}}, len[e*LW+:LW]);
+      bound_queued[e] = boundary(next_queued[e], len[e*LW+:LW]);
+      bound_first[e]  = boundary(next_first[e], len[e*LW+:LW]);
+      for (k = 0; k < NS; k = k + 1) begin
+        after_bound       = (k == e) ? bound_queued[e] : bound_reg[k];
+        shared_if[k*NS+e] = after_bound[LW] && bound_reg[e][LW] &&
+                            (after_bound[LW-1:0] <= bound_reg[e][LW-1:0]);
+      end
+    end
+    entry_next = entry_queued ? next_queued[entry_slot] : next_first[entry_slot];
     for (k = 0; k < NS; k = k + 1) begin
       bound_after[k] = bound_reg[k];
+      shared_next[k] = entry_queued && shared_if[k*NS+entry_slot];
     end
-    bound_after[entry_slot] = boundary(entry_next, entry_len);
-    for (k = 0; k < NS; k = k + 1) begin
-      shared_next[k] = bound_after[k][LW] && entry_bound[LW] &&
-                       (bound_after[k][LW-1:0] <= entry_bound[LW-1:0]);
-    end
+    bound_after[entry_slot] = entry_queued ? bound_queued[entry_slot] : bound_first[entry_slot];
   end
 
   always @(posedge clk) begin
