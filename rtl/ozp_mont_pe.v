@@ -196,7 +196,7 @@ module ozp_mont_pe #(
   // A row of a flushed slot, or one whose parameters are missing, is marked
   // as a result row so that it leaves the ring at the next element. A missing
   // parameter then shows up as a short product in the length check. Every
-  // beat input is registered before it meets a multiplier.
+  // beat input but the T word is registered before it meets a multiplier.
   assign take       = in_valid && !in_result;
   assign start      = take && in_first;
   assign killed     = kill[in_slot] || !fifo_valid[in_slot];
