@@ -7,3 +7,4 @@ rtl/ozp_mont_check.v
 rtl/ozp_mont_issue.v
 rtl/ozp_mont_slot.v
 rtl/ozp_mont_array.v
+rtl/models/fakeregfile_128x64.v

@@ -12,6 +12,7 @@ module ozp_ram_sp #(
     output wire [WIDTH-1:0] rdata
 );
 
+  localparam FLOP_LIMIT = 4096;  // largest memory left as flops, in bits
   localparam MACRO_DEPTH = 2048;
   localparam MACRO_W = 39;
   localparam PAIR_W = 2 * MACRO_W;
@@ -53,9 +54,17 @@ module ozp_ram_sp #(
 
     end else begin : gen_flop
 
+      // SIZE LIMIT
+      // Every other shape is built from flops, and the layout flow refuses a
+      // flop memory above 4,096 bits. Such a shape stops elaboration in every
+      // tool, the undefined module in those that treat $fatal as a warning.
+      if (DEPTH * WIDTH > FLOP_LIMIT) begin : gen_too_large
+        $fatal(1, "ozp_ram_sp: %0d x %0d is above the flop limit and has no macro mapping",
+               DEPTH, WIDTH);
+        ozp_ram_sp_flop_limit_exceeded u_flop_limit ();
+      end
+
       // FLOP ARRAY
-      // Every other shape is built from flops. The layout flow refuses a flop
-      // memory above 4,096 bits, so a larger shape needs a macro branch here.
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 

@@ -7,7 +7,9 @@ suppress_msg 1212
 foreach lib $::env(SYNTH_CELL_LIBS) {
   read_liberty $lib
 }
-read_liberty $::env(SYNTH_MACRO_LIB)
+foreach lib $::env(SYNTH_MACRO_LIBS) {
+  read_liberty $lib
+}
 read_verilog $out/netlist.v
 link_design $top
 read_sdc syn/constraints.sdc

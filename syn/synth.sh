@@ -22,7 +22,7 @@ cell_libs+=("$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
 export SYNTH_TOP=$top
 export SYNTH_OUT=$out
 export SYNTH_CELL_LIBS="${cell_libs[*]}"
-export SYNTH_MACRO_LIB=$lib_dir/fakeram7_2048x39.lib
+export SYNTH_MACRO_LIBS="$lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_128x64.lib"
 export SYNTH_PERIOD=$(awk '$2 == "clock_period" { print $3 }' syn/constraints.sdc)
 export SYNTH_ADDER_MAP=$platforms/common/lcu_kogge_stone.v
 

@@ -3,7 +3,7 @@ yosys -import
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
 set cell_libs $::env(SYNTH_CELL_LIBS)
-set macro_lib $::env(SYNTH_MACRO_LIB)
+set macro_libs $::env(SYNTH_MACRO_LIBS)
 set period $::env(SYNTH_PERIOD)
 set adder_map $::env(SYNTH_ADDER_MAP)
 
@@ -20,13 +20,16 @@ foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 
 # LIBRARIES
 read_liberty -lib -overwrite {*}$cell_libs
-read_liberty -lib -overwrite $macro_lib
+foreach lib $macro_libs {
+  read_liberty -lib -overwrite $lib
+}
 
 # DESIGN
-# The macro comes from its Liberty view, so its simulation model in the file
-# list is blackboxed rather than elaborated.
+# The macros come from their Liberty views, so their simulation models in the
+# file list are blackboxed rather than elaborated.
 read_slang -f rtl/ozp_pka.f --top $top --keep-hierarchy \
-  --blackboxed-module fakeram7_2048x39
+  --blackboxed-module fakeram7_2048x39 \
+  --blackboxed-module fakeregfile_128x64
 hierarchy -check -top $top
 
 # COARSE
@@ -69,5 +72,9 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # REPORTS
 tee -o $out/check.txt check -assert -mapped
-tee -o $out/stat.txt stat -top $top {*}$lib_args -liberty $macro_lib
+set macro_args {}
+foreach lib $macro_libs {
+  lappend macro_args -liberty $lib
+}
+tee -o $out/stat.txt stat -top $top {*}$lib_args {*}$macro_args
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
