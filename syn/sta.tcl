@@ -50,6 +50,44 @@ dict for {unit count} $cells {
   puts "cells $unit $count [dict get $flops $unit]"
 }
 
+# MACROS
+puts "== MACROS"
+set macros [dict create]
+foreach cell [get_cells -hierarchical *] {
+  set ref [get_property $cell ref_name]
+  if {[string match fake* $ref]} {
+    dict incr macros $ref
+  }
+}
+dict for {ref count} $macros {
+  puts "macro $ref $count"
+}
+
+# PROCESSING ELEMENTS
+puts "== PE"
+set pe_cells [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical] &&
+      [string match *ozp_mont_pe* [get_property $cell ref_name]]} {
+    dict set pe_cells [get_full_name $cell] 0
+  }
+}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  foreach pe [dict keys $pe_cells] {
+    if {[string first "$pe/" $name] == 0} {
+      dict incr pe_cells $pe
+      break
+    }
+  }
+}
+dict for {pe count} $pe_cells {
+  puts "pe $pe $count"
+}
+
 # SLACK PER UNIT
 puts "== UNITS"
 set endpoints [dict create]

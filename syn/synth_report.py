@@ -5,7 +5,8 @@ from pathlib import Path
 
 MACRO_LIMIT_BITS = 4096
 PATH_ROWS = 20
-SECTIONS = ["CELLS", "UNITS", "PATHS", "DETAIL", "END"]
+PE_TOPS = ["ozp_pka", "ozp_mont_array"]
+SECTIONS = ["CELLS", "MACROS", "PE", "UNITS", "PATHS", "DETAIL", "END"]
 
 
 def fail(message):
@@ -41,6 +42,17 @@ def parse(lines, pattern, section):
     return rows
 
 
+def parse_optional(lines, pattern, section):
+    # A unit top without macros or processing elements has an empty section.
+    rows = []
+    for line in lines:
+        match = re.fullmatch(pattern, line)
+        if not match:
+            fail(f"unparsed line in {section}: {line}")
+        rows.append(match.groups())
+    return rows
+
+
 def bus_name(pin):
     return re.sub(r"\[\d+\]", "[*]", re.sub(r"_\d+_", "_*_", pin))
 
@@ -63,6 +75,8 @@ def main():
     # TIMING
     sections = read_sections(out / "sta.log")
     cells = parse(sections["CELLS"], r"cells (\S+) (\d+) (\d+)", "CELLS")
+    macros = parse_optional(sections["MACROS"], r"macro (\S+) (\d+)", "MACROS")
+    pes = parse_optional(sections["PE"], r"pe (\S+) (\d+)", "PE")
     units = {}
     internal = {}
     for line in sections["UNITS"]:
@@ -85,6 +99,15 @@ def main():
     total_cells = sum(int(count) for _, count, _ in cells)
     print(f"cells {total_cells}, area {float(area.group(1)):.0f} um2, "
           f"worst slack {float(wns.group(1)):.1f} ps")
+    macro_total = sum(int(count) for _, count in macros)
+    print(f"macros {macro_total}: "
+          + (", ".join(f"{count} {ref}" for ref, count in macros) or "none"))
+    if pes:
+        counts = sorted(int(count) for _, count in pes)
+        spread = f"{counts[0]}" if counts[0] == counts[-1] else f"{counts[0]} to {counts[-1]}"
+        print(f"processing elements {len(pes)}, cells per element {spread}")
+    elif out.name in PE_TOPS:
+        fail(f"{out.name} has no processing element in the PE section")
     print()
     print(f"{'unit':28} {'cells':>8} {'flops':>7} {'ends':>7} {'failing':>7} "
           f"{'slack':>8} {'reg-reg':>8}")
@@ -114,6 +137,8 @@ def main():
     for module, name, depth, width, bits in memories:
         print(f"  {module} {name} {depth} x {width} ({bits} bits)")
 
+    if memories:
+        fail(f"{len(memories)} memories over {MACRO_LIMIT_BITS} bits left as flops")
     if float(wns.group(1)) < 0:
         fail("setup slack is negative at the slow corner")
 

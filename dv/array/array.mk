@@ -9,7 +9,7 @@ ARRAY_SEED         ?= heron
 ARRAY_RUN_ARGS     ?=
 ARRAY_VFLAGS_EXTRA ?=
 ARRAY_PES          := 8 2
-ARRAY_SVA          := dv/sva/ozp_array_chk.sv dv/sva/ozp_store_port_chk.sv \
+ARRAY_SVA          := dv/sva/ozp_array_chk.sv dv/sva/ozp_store_port_chk.sv dv/sva/ozp_ram_2p_chk.sv \
                       $(ARRAY_DIR)/ozp_array_binds.sv
 ARRAY_VFLAGS       := --cc --exe --build -O2 --build-jobs 2 --assert \
                       --x-assign unique --x-initial unique +incdir+rtl

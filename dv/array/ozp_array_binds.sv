@@ -26,3 +26,18 @@ bind ozp_mont_array ozp_store_port_chk #(
     .sreq_wdata(sreq_wdata),
     .srsp_valid(srsp_valid)
 );
+
+// TWO-PORT RAMS
+bind ozp_ram_2p ozp_ram_2p_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .AW   (AW)
+) u_ram_2p_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data)
+);

@@ -79,3 +79,18 @@ bind ozp_mont_array ozp_array_chk u_array_chk (
     .det_code  (det_code),
     .slot_ctx  (slot_ctx)
 );
+
+// TWO-PORT RAMS
+bind ozp_ram_2p ozp_ram_2p_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .AW   (AW)
+) u_ram_2p_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data)
+);

@@ -17,7 +17,7 @@ TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 # Bound checkers, in the order Verilator reads them
 TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv \
                  ozp_opstore_chk.sv ozp_opstore_bank_chk.sv ozp_aux_alu_sva.sv ozp_fault_mgr_sva.sv \
-                 ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv \
+                 ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv ozp_ram_2p_chk.sv \
                  ozp_pka_binds.sv ozp_opstore_binds.sv
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
