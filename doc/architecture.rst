@@ -71,7 +71,8 @@ Units
      - Context pool and scrub, watchdogs, detection collection, result release, retry
 
 All shared constants are in ``rtl/ozp_defs.vh``. The top level ``ozp_pka`` only
-instantiates and connects the units. RAMs sit behind ``ozp_ram_sp``.
+instantiates and connects the units. RAMs sit behind ``ozp_ram_sp`` and
+``ozp_ram_2p`` (see Memories).
 
 Numbers
 =======
@@ -450,6 +451,89 @@ For CRT, bank 0 holds the p half and bank 1 the q half (prime in MOD, dp or dq
 in EXP, R² in RSQ, c reduced in BASE, each table of up to 32 entries of L_p or
 L_q ≤ 33 words at 0x000). N, e, c and the verification table use TMP regions
 and are fixed with the CRT program.
+
+Memories
+========
+
+Every RAM sits behind one of two wrappers. A memory of 4,096 bits or fewer
+is built from flops. Anything larger is built from ASAP7 macros, because the
+layout flow refuses a flop memory above 4,096 bits. A larger shape that has no
+macro mapping stops elaboration in Verilator, slang and Yosys.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Ports
+     - Macro
+     - Mapping above 4,096 bits
+   * - ``ozp_ram_sp``
+     - one port, read or write
+     - ``fakeram7_2048x39``
+     - 2,048 words deep and up to 78 bits wide, two macros side by side
+   * - ``ozp_ram_2p``
+     - one write port, one read port
+     - ``fakeregfile_128x64``
+     - 32 bits wide or more, macros in rows of 128 words and columns of 64 bits
+
+``ozp_ram_2p`` behaves the same with macros and with flops:
+
+* Read data is registered. It is valid in the cycle after ``rd_en`` and holds
+  until the next read.
+* A read of the word written in the same cycle returns the old word.
+* Addresses at or above ``DEPTH`` are not allowed on an enabled port.
+
+In the macro mapping the read data comes straight from the macro's output
+register. With several rows, the row of the last read is kept in a register
+that selects the output, so each row reads only when addressed. The write
+mask is tied to all ones. The two macro clocks (``rclk`` and ``wclk``) are both
+``clk``. The macro's Liberty and LEF views say nothing about a read of the
+word being written, or about the output while no read is made. The old-word
+rule and the hold are what the project's model of the macro does, and a
+silicon macro would have to match both. No unit relies on the hold (the
+array unit test passes with garbage on the output between reads). The bound
+checker ``ozp_ram_2p_chk`` compares every read with a shadow copy, which
+covers the old-word rule, the hold, and the address range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Shape
+     - Macros
+   * - Operand store bank (8)
+     - ``ozp_opstore_bank``
+     - 2,048 × 72
+     - 2 ``fakeram7_2048x39`` each
+   * - Slot modulus and result copies (3 per slot)
+     - ``ozp_mont_slot``
+     - 128 × 64
+     - 1 each
+   * - Slot A stage (2 per slot)
+     - ``ozp_mont_slot``
+     - 128 × 64
+     - 1 each
+   * - Slot B stage and store-writer results (3 per slot)
+     - ``ozp_mont_slot``
+     - 256 × 64
+     - 2 each
+   * - Wrap FIFO B and N
+     - ``ozp_mont_wrap``
+     - 256 × 128
+     - 4
+   * - Wrap FIFO T
+     - ``ozp_mont_wrap``
+     - 256 × 64
+     - 2
+   * - ALU working buffer
+     - ``ozp_aux_alu``
+     - 130 × 64
+     - 2
+
+This is 16 ``fakeram7_2048x39`` and 30 ``fakeregfile_128x64`` macros. The DMA
+result staging buffer (64 × 64, a shift register drained from its head) and
+every FIFO stay as flops at 4,096 bits or fewer.
 
 Montgomery array
 ================
