@@ -62,7 +62,7 @@ module ozp_dma_rd (
   localparam BEAT_AW = `OZP_AXI_AW - 4;
   localparam TAG_DEPTH = 8;
   localparam TAG_AW = 3;
-  // 31 entries of 129 bits keep the flop array under 4,096 bits
+  // 31 entries, each queue's flop array at or under 4,096 bits
   localparam BEAT_DEPTH = 31;
   localparam BEAT_AW_PTR = 5;
   localparam LOAD_DEPTH = 4;
@@ -288,7 +288,7 @@ module ozp_dma_rd (
   // The queue is cleared whenever it is empty so that no operand bytes stay
   // behind in its flops once a load has drained.
   ozp_fifo #(
-      .WIDTH(DW + 1),
+      .WIDTH(DW),
       .DEPTH(BEAT_DEPTH),
       .AW   (BEAT_AW_PTR)
   ) u_beat_fifo (
@@ -297,11 +297,35 @@ module ozp_dma_rd (
       .clear    (!beat_push && (beat_count == {(BEAT_AW_PTR + 1) {1'b0}})),
       .in_valid (beat_push),
       .in_ready (beat_in_ready),
-      .in_data  ({m_axi_rresp[1], m_axi_rdata}),
+      .in_data  (m_axi_rdata),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
-      .out_data ({beat_err, beat_data}),
+      .out_data (beat_data),
       .count    (beat_count)
+  );
+
+  // The error bit has a queue of its own, pushed, popped and cleared with the
+  // data queue. Yosys merges the clear of a 31-entry array into a 32-word
+  // memory, so one 129-bit queue would count as 4,128 bits of flops.
+  wire                 err_in_ready_unused;
+  wire                 err_valid_unused;
+  wire [BEAT_AW_PTR:0] err_count_unused;
+
+  ozp_fifo #(
+      .WIDTH(1),
+      .DEPTH(BEAT_DEPTH),
+      .AW   (BEAT_AW_PTR)
+  ) u_beat_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (!beat_push && (beat_count == {(BEAT_AW_PTR + 1) {1'b0}})),
+      .in_valid (beat_push),
+      .in_ready (err_in_ready_unused),
+      .in_data  (m_axi_rresp[1]),
+      .out_valid(err_valid_unused),
+      .out_ready(beat_ready),
+      .out_data (beat_err),
+      .count    (err_count_unused)
   );
 
   // DESCRIPTOR ASSEMBLY
