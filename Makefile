@@ -39,6 +39,7 @@ synth:
 	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(TOP)
 
 synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: give the unit top as UNIT=<module>"; exit 1; }
 	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(UNIT)
 
 # MUTANTS
