@@ -135,8 +135,12 @@ module ozp_ram_2p #(
       // elaboration in every tool, the undefined module in those that treat
       // $fatal as a warning.
       if (DEPTH * WIDTH > FLOP_LIMIT) begin : gen_too_large
-        $fatal(1, "ozp_ram_2p: %0d x %0d is above the flop limit and narrower than a macro half",
-               DEPTH, WIDTH);
+        $fatal(
+            1,
+            "ozp_ram_2p: %0d x %0d is above the flop limit and narrower than a macro half",
+            DEPTH,
+            WIDTH
+        );
         ozp_ram_2p_flop_limit_exceeded u_flop_limit ();
       end
 

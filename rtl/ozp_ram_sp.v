@@ -59,8 +59,12 @@ module ozp_ram_sp #(
       // flop memory above 4,096 bits. Such a shape stops elaboration in every
       // tool, the undefined module in those that treat $fatal as a warning.
       if (DEPTH * WIDTH > FLOP_LIMIT) begin : gen_too_large
-        $fatal(1, "ozp_ram_sp: %0d x %0d is above the flop limit and has no macro mapping",
-               DEPTH, WIDTH);
+        $fatal(
+            1,
+            "ozp_ram_sp: %0d x %0d is above the flop limit and has no macro mapping",
+            DEPTH,
+            WIDTH
+        );
         ozp_ram_sp_flop_limit_exceeded u_flop_limit ();
       end
 

@@ -14,7 +14,7 @@ module ozp_ram_2p_chk #(
 );
 
   // SHADOW COPY
-  logic [WIDTH-1:0] shadow    [0:DEPTH-1];
+  logic [WIDTH-1:0] shadow         [0:DEPTH-1];
   logic [DEPTH-1:0] written;
   logic [WIDTH-1:0] expected;
   logic             expected_known;
@@ -42,21 +42,23 @@ module ozp_ram_2p_chk #(
   end
 
   // READ DATA
-  a_read_data: assert property (@(posedge clk) expected_known |-> rd_data == expected)
+  a_read_data :
+  assert property (@(posedge clk) expected_known |-> rd_data == expected)
   else $error("ozp_ram_2p %0d x %0d: read data differs from the last word written", DEPTH, WIDTH);
 
   // ADDRESS RANGE
   // The users' enables come from control that is reset synchronously, so the
   // first edge is skipped.
-  a_write_range: assert property (@(posedge clk) disable iff (!armed)
-    wr_en |-> 32'(wr_addr) < DEPTH)
+  a_write_range :
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> 32'(wr_addr) < DEPTH)
   else $error("ozp_ram_2p %0d x %0d: write address %0d out of range", DEPTH, WIDTH, wr_addr);
 
-  a_read_range: assert property (@(posedge clk) disable iff (!armed)
-    rd_en |-> 32'(rd_addr) < DEPTH)
+  a_read_range :
+  assert property (@(posedge clk) disable iff (!armed) rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("ozp_ram_2p %0d x %0d: read address %0d out of range", DEPTH, WIDTH, rd_addr);
 
   // READ DURING WRITE
-  c_same_word: cover property (@(posedge clk) rd_en && wr_en && rd_addr == wr_addr);
+  c_same_word :
+  cover property (@(posedge clk) rd_en && wr_en && rd_addr == wr_addr);
 
 endmodule
