@@ -490,8 +490,9 @@ mask is tied to all ones. The two macro clocks (``rclk`` and ``wclk``) are both
 ``clk``. The macro's Liberty and LEF views say nothing about a read of the
 word being written, or about the output while no read is made. The old-word
 rule and the hold are what the project's model of the macro does, and a
-silicon macro would have to match both. The array does not rely on the hold (its
-unit test passes with garbage on the output between reads). The bound
+silicon macro would have to match both. No user relies on the hold (the array
+unit test and the top-level test pass with garbage on the macro output between
+reads). The bound
 checker ``ozp_ram_2p_chk`` compares every read with a shadow copy, which
 covers the old-word rule, the hold, and the address range.
 
