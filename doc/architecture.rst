@@ -492,7 +492,9 @@ word being written, or about the output while no read is made. The old-word
 rule and the hold are what the project's model of the macro does, and a
 silicon macro would have to match both. No user relies on the hold (the array
 unit test and the top-level test pass with garbage on the macro output between
-reads). The bound
+reads). Only the slots' result copy for A words (``u_result_a``) reads the
+word being written, about 116,000 times in the top-level test, and that test
+passes with the old word and with the new word. The bound
 checker ``ozp_ram_2p_chk`` compares every read with a shadow copy, which
 covers the old-word rule, the hold, and the address range.
 
