@@ -136,6 +136,8 @@ def main():
     print(f"memories over {MACRO_LIMIT_BITS} bits left as flops")
     for module, name, depth, width, bits in memories:
         print(f"  {module} {name} {depth} x {width} ({bits} bits)")
+    if not memories:
+        print("  none")
 
     if memories:
         fail(f"{len(memories)} memories over {MACRO_LIMIT_BITS} bits left as flops")
