@@ -102,3 +102,18 @@ bind ozp_pka ozp_fault_inject u_fault_inject (
     .init_done    (init_done),
     .m_axi_arvalid(m_axi_arvalid)
 );
+
+// TWO-PORT RAMS
+bind ozp_ram_2p ozp_ram_2p_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .AW   (AW)
+) u_ram_2p_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data)
+);
