@@ -87,7 +87,7 @@ def main():
     pool = [c for c in candidates(args.files) if tuple(c.split(":")) not in taken]
     drawn = shuf(pool, args.count, args.seed)
 
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for item in drawn:
         path, number = item.split(":")
         text = open(path).read().splitlines()[int(number) - 1]
