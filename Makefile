@@ -58,6 +58,7 @@ equiv:
 # TESTS
 -include dv/array/array.mk
 -include dv/tb/tb.mk
+-include dv/faults/faults.mk
 
 test: $(TEST_TARGETS)
 	@echo "all test targets ran: $(TEST_TARGETS)"

@@ -75,6 +75,115 @@ range detection. It prints the row-to-row skew, the cycles per product against
 L·max(4, L/8), and the busy fraction of two interleaved 17-word chains and of
 one 33-word chain.
 
+Fault campaign
+==============
+
+The campaign measures how many single-bit upsets in the array, its
+accumulators, its buffers and the operand store are caught before a result is
+released. It has a Verilator build of its own (``dv/faults``): the top level
+with the flip module ``ozp_flip_inject`` bound in, the top-level testbench's
+AXI memory, register driver and model linked in, and no bound checkers,
+because a checker would stop on the very state that a flip creates. No
+product mode is involved. A register flip is a force of the value with one bit
+inverted, made in the low half of a clock cycle and released at once, so the
+register holds the wrong value until its next write. A memory flip is a
+deposit of the word with one bit inverted into the macro model's array. The
+module reads every flipped value back after the release, and a flip that was
+not made or not held fails the run.
+
+Jobs and flips
+--------------
+
+The job pool holds one MODEXP per modulus length s = 2 to 8 words and window
+width w = 1 to 5, with exponents of 104 to 136 bits, and one MODMUL per length,
+each on operands from the campaign seed. R² is supplied for half of them.
+Every job first runs once without a flip. It must complete OK with the model's
+result, and its span from the descriptor fetch to the completion write is
+where its flips go. For each flip the driver draws a job from the pool, an
+injection class (each class equally often), a point in that class, a bit, a
+word for a memory point, and a cycle in the job's span. The job then runs
+alone on ring 0 of a freshly reset block, with the same bench seed as its
+clean run, so everything up to the flip repeats exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Points
+   * - Array
+     - per element the A word, row flags, beat flags of the first and last
+       stage, B and N words of the first and last stage, row indices, the
+       quotient and the tail flags, and per slot the issue registers, the row
+       counts, the length, n' and the result and write indices
+   * - Accumulators
+     - per element the a·b low word, carry-save high words, the stage-3 low and
+       high sums, the previous high sum, the carries, the quotient-product high
+       word and the column output word
+   * - Slot buffers
+     - a word of the modulus, both A stages, both rows of the B stage, the
+       result copies and both rows of the high and low result buffers, drawn
+       from the first 2 L + 2 words
+   * - Wrap FIFO
+     - a word of any of the six B, N and T macros, and the line, output and
+       pointer registers
+   * - Operand store
+     - a 72-bit word (data or code bit) of one of the two banks of the job's
+       context, drawn from the table entries and the regions a MODEXP or MODMUL
+       uses in the region map
+
+Classification
+--------------
+
+A flip is judged from the result bytes in memory, the completion record and
+the fault counters.
+
+* Escaped: a result byte was written that differs from the model, or the job
+  completed OK without the model's result. This is decided first, so a late
+  detection does not excuse a wrong result.
+* Caught: a detection before release, that is any fault counter other than
+  CNT_ECC_COR, a FAULT status or the RETRIED flag.
+* Hung: no detection and no completion within two watchdog bounds and the
+  span of the clean run. This is counted with the escapes.
+* Masked: no detection and the model's result written.
+
+A flip changes the result when the same job with the same flip, run again
+with the residue, range, length, verification, ECC and ALU detections and
+every watchdog expiry forced low from the bound module, writes a wrong result,
+writes no result, or does not complete within three times its clean span. The
+rerun is made for caught flips only, since without a detection both runs are
+the same. Escaped and hung flips change the result by definition, and masked
+ones do not. A rerun in which a fault counter still moves fails the campaign,
+because then the forcing did not reach every detection.
+
+The figure of merit is the number of caught result-changing flips over all
+result-changing flips, against the requirement of 99.9 %. The driver prints
+the outcomes per class, the result-changing count and the corrected ECC count,
+and one line per escaped or hung flip giving the point, bit, word, cycle and
+job. Every such line and a fraction below target is one failure.
+
+Running it
+----------
+
+* ``make test-faults`` runs 200 flips from seed ``harrier`` in two threads and
+  is part of ``make test``.
+* ``make faults`` runs 10,000 flips from seed ``merlin`` outside CI. The seed
+  and the count are ``FAULTS_SEED`` and ``FAULTS_FLIPS``, and the threads
+  ``FAULTS_JOBS``.
+
+Exclusions
+----------
+
+* The residue accumulators, the length-check row counters and the detection
+  event registers that feed the residue check are not flipped. They are the
+  check itself, so a flip there can only raise a false detection.
+* Sequencer, DMA, ring and register-block state is outside the classes that
+  the requirement names.
+* CRT and MULTIEXP jobs are not in the pool because they are not built yet,
+  and neither is the retry, so a caught flip ends its job with a FAULT status.
+* A slot's result buffer is read for the store write after its residue has been
+  taken, so a flip there between the two is not seen by the residue check. The
+  campaign counts such flips as they fall.
+
 Planned cases
 =============
 

@@ -1,0 +1,569 @@
+#include <algorithm>
+#include <array>
+#include <atomic>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <mutex>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "bench.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+namespace {
+
+// MEMORY LAYOUT
+const uint64_t kSqBase = 0x0000000100000000ull;
+const uint64_t kCqBase = 0x0000000100800000ull;
+const uint64_t kDataBase = 0x0000000200000000ull;
+const uint8_t kResultFill = 0xa5;
+
+enum PointClass { CL_ARRAY = 0, CL_ACC, CL_BUFFER, CL_WRAP, CL_STORE, NUM_CLASS };
+const char* const kClassName[NUM_CLASS] = {"array", "accumulator", "slot buffer", "wrap FIFO", "operand store"};
+
+enum Outcome { CAUGHT = 0, MASKED, ESCAPED, HUNG, NUM_OUTCOME };
+const char* const kOutcomeName[NUM_OUTCOME] = {"caught", "masked", "escaped", "hung"};
+
+// Store words that a MODEXP or MODMUL of L words uses, from the region map
+// of the architecture note
+std::vector<unsigned> live_store_words(unsigned length) {
+  std::vector<unsigned> words;
+  for (unsigned i = 0; i < 16 * length; i++) words.push_back(i);
+  words.push_back(0x420);
+  for (unsigned base : {0x480u, 0x500u, 0x580u, 0x600u, 0x680u, 0x700u, 0x780u}) {
+    for (unsigned i = 0; i < length; i++) words.push_back(base + i);
+  }
+  return words;
+}
+
+uint64_t seed_of(const std::string& name) {
+  uint64_t hash = 1469598103934665603ull;
+  for (char c : name) hash = (hash ^ uint8_t(c)) * 1099511628211ull;
+  return hash;
+}
+
+}  // namespace
+
+// INJECTION POINTS AND DPI
+// Every thread runs one model at a time, so the flip state is per thread.
+
+struct Point {
+  int point_class = -1;
+  int width = 0;
+  int depth = 0;
+  std::string name;
+};
+
+struct FlipState {
+  uint64_t edge = 0;
+  int point = -1;
+  uint64_t cycle = 0;
+  int bit = 0;
+  int word = 0;
+  bool checks_off = false;
+  int job_ctx = -1;
+  unsigned applied = 0;  // flips made
+  bool held = true;      // every flipped value read back after its release
+};
+
+static std::mutex g_points_lock;
+static std::vector<Point> g_points;
+static thread_local FlipState t_flip;
+
+extern "C" void ozp_flip_declare(int point, int point_class, int width, int depth, const char* name) {
+  std::lock_guard<std::mutex> guard(g_points_lock);
+  if (point < 0) return;
+  if (size_t(point) >= g_points.size()) g_points.resize(point + 1);
+  // Declared again by every new model, and read without the lock once the golden runs are over
+  if (g_points[point].width > 0) return;
+  g_points[point] = Point{point_class, width, depth, name};
+}
+
+extern "C" int ozp_flip_due(int* bit_index, int* word) {
+  uint64_t now = t_flip.edge++;
+  *bit_index = t_flip.bit;
+  *word = t_flip.word;
+  return t_flip.point >= 0 && now == t_flip.cycle ? t_flip.point : -1;
+}
+
+extern "C" int ozp_flip_checks_off() { return t_flip.checks_off; }
+
+extern "C" void ozp_flip_job(int ctx) { t_flip.job_ctx = ctx; }
+
+extern "C" void ozp_flip_applied(int held) {
+  t_flip.applied++;
+  t_flip.held = t_flip.held && held;
+}
+
+namespace {
+
+// Bench errors are expected once a flip is made, so they are kept quiet and
+// the outcome is read from memory, the completion and the counters instead.
+class QuietBench : public Bench {
+ public:
+  explicit QuietBench(const BenchOptions& options) : Bench(options) {}
+  void on_error(uint64_t cycle, const std::string& text) override {
+    (void)cycle;
+    if (messages_.size() < 4) messages_.push_back(text);
+    count_++;
+  }
+  unsigned quiet_errors() const { return count_; }
+  const std::vector<std::string>& messages() const { return messages_; }
+
+ private:
+  std::vector<std::string> messages_;
+  unsigned count_ = 0;
+};
+
+// JOBS
+
+struct Spec {
+  uint8_t opcode = OP_MODEXP;
+  unsigned s = 2;
+  unsigned window = 1;
+  unsigned x_bits = 64;
+  bool r2n = true;
+  uint64_t seed = 1;
+  std::string label;
+};
+
+BigNum random_modulus(unsigned s, std::mt19937_64& rng) {
+  BigNum n = BigNum::random_bits(64 * s, rng);
+  if (!n.bit(64 * s - 1)) n = BigNum::add(n, BigNum::power_of_two(64 * s - 1));
+  if (!n.is_odd()) n = BigNum::add(n, BigNum(1));
+  if (n.bit_length() > 64 * s) n = BigNum::sub(n, BigNum(2));
+  return n;
+}
+
+Descriptor build(Bench& bench, const Spec& spec) {
+  std::mt19937_64 rng(spec.seed * 7 + 3);
+  const size_t length = 8ull * spec.s;
+  uint64_t next = kDataBase;
+  auto place = [&](const std::vector<uint8_t>& bytes) {
+    uint64_t addr = next;
+    bench.mem().write_bytes(addr, bytes);
+    next = (addr + bytes.size() + 64) & ~15ull;
+    return addr;
+  };
+
+  BigNum n = random_modulus(spec.s, rng);
+  Descriptor d;
+  d.set(D_OPCODE, 1, spec.opcode);
+  d.set(D_FLAGS, 1, spec.r2n ? FLAG_R2N : 0);
+  d.set(D_WINDOW, 1, spec.window);
+  d.set(D_TAG, 4, rng() & 0xffffffff);
+  d.set(D_NWORDS, 2, spec.s);
+  d.set(D_XBITS, 2, spec.opcode == OP_MODEXP ? spec.x_bits : 0);
+  d.set(D_PTR_N, 8, place(n.to_be(length)));
+  d.set(D_PTR_A, 8, place(BigNum::random_below(n, rng).to_be(length)));
+  if (spec.opcode == OP_MODMUL) d.set(D_PTR_B, 8, place(BigNum::random_below(n, rng).to_be(length)));
+  if (spec.opcode == OP_MODEXP) {
+    BigNum x = BigNum::random_bits(spec.x_bits, rng);
+    if (!x.bit(spec.x_bits - 1)) x = BigNum::add(x, BigNum::power_of_two(spec.x_bits - 1));
+    d.set(D_PTR_X, 8, place(x.to_be((spec.x_bits + 7) / 8)));
+  }
+  if (spec.r2n) d.set(D_PTR_R2N, 8, place(r_squared(n, spec.s).to_be(length)));
+  d.set(D_PTR_RESULT, 8, place(std::vector<uint8_t>(length, kResultFill)));
+  return d;
+}
+
+// Cycle bound of the watchdog, from the architecture note
+uint64_t watchdog_bound(const Descriptor& d) {
+  const uint64_t s = d.n_words(), length = s + 1;
+  uint64_t doublings = 0;
+  if (!(d.flags() & FLAG_R2N)) {
+    uint64_t odd = length;
+    while (!(odd & 1)) odd >>= 1;
+    doublings = 128 + odd + 1;
+  }
+  uint64_t words = 2 * length + s;
+  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
+  if (d.opcode() == OP_MODMUL) words += length;
+  if (d.flags() & FLAG_R2N) words += length;
+  return uint64_t(schedule_products(d)) * length * (length + 73) + 5 * 8 * (length + 8) + doublings * 8 * (length + 8) +
+         512 + 4 * words + 4096;
+}
+
+struct Flip {
+  int point = -1;
+  int bit = 0;
+  int word = 0;
+  uint64_t cycle = 0;
+};
+
+struct Run {
+  bool completed = false;
+  uint8_t status = 0;
+  uint8_t flags = 0;
+  bool written = false;       // some result byte written
+  bool complete_write = false;  // every result byte written once
+  bool wrong = false;         // a written byte differs from the model
+  std::array<uint32_t, 7> counters{};
+  uint64_t fetch_cycle = 0, end_cycle = 0;
+  int ctx = -1;
+  bool flip_made = true;  // exactly one flip, held after its release
+  unsigned bench_errors = 0;
+  std::string first_error;
+};
+
+Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_limit) {
+  t_flip = FlipState();
+  t_flip.point = flip.point;
+  t_flip.cycle = flip.cycle;
+  t_flip.bit = flip.bit;
+  t_flip.word = flip.word;
+  t_flip.checks_off = checks_off;
+
+  BenchOptions options;
+  options.seed = spec.seed;
+  QuietBench bench(options);
+  bench.reset(8);
+  RingSetup ring;
+  ring.sq_base = kSqBase;
+  ring.cq_base = kCqBase;
+  bench.setup_ring(0, ring);
+  bench.enable(true);
+  Descriptor d = build(bench, spec);
+  int id = bench.add_job(0, d, spec.label);
+
+  Run run;
+  bench.run_until([&] { return bench.jobs()[id].completed; }, cycle_limit);
+  const Job& job = bench.jobs()[id];
+  run.completed = job.completed;
+  run.status = job.record.status;
+  run.flags = job.record.flags;
+  run.fetch_cycle = job.fetch_cycle;
+  run.end_cycle = job.cpl_aw_cycle;
+  run.ctx = t_flip.job_ctx;
+  run.flip_made = flip.point < 0 ? t_flip.applied == 0 : t_flip.applied == 1 && t_flip.held;
+  const size_t length = 8ull * spec.s;
+  std::vector<uint8_t> written = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), length);
+  run.complete_write = job.result_seen.size() == length;
+  for (size_t i = 0; i < job.result_seen.size(); i++) {
+    if (job.result_seen[i]) run.written = true;
+    if (job.result_seen[i] != 1) run.complete_write = false;
+    if (job.result_seen[i] && written[i] != job.expect.result[i]) run.wrong = true;
+  }
+  // A byte changed in memory without a tracked write is also a wrong result.
+  if (job.result_seen.size() != length) run.complete_write = false;
+  for (size_t i = 0; i < length && i < job.result_seen.size(); i++) {
+    if (!job.result_seen[i] && written[i] != kResultFill) run.wrong = true;
+  }
+  if (!bench.stuck()) {
+    for (unsigned i = 0; i < 7; i++) run.counters[i] = bench.reg_read(R_CNT_FIRST + 4 * i);
+  }
+  run.bench_errors = bench.quiet_errors();
+  if (!bench.messages().empty()) run.first_error = bench.messages()[0];
+  return run;
+}
+
+// A detection that ends or retries a job: every counter but corrected ECC,
+// a fault status, or the RETRIED flag.
+bool detected(const Run& run) {
+  for (unsigned i = 1; i < 7; i++) {
+    if (run.counters[i]) return true;
+  }
+  return (run.completed && run.status >= ST_FAULT_RESIDUE && run.status <= ST_FAULT_WATCHDOG) || (run.flags & 1);
+}
+
+bool result_good(const Run& run) {
+  return run.completed && run.status == ST_OK && run.complete_write && !run.wrong;
+}
+
+// CAMPAIGN
+
+struct Golden {
+  Spec spec;
+  Run run;
+  uint64_t limit = 0;
+};
+
+struct Record {
+  unsigned index = 0;
+  unsigned golden = 0;
+  Flip flip;
+  Outcome outcome = MASKED;
+  bool changes = false;   // result-changing by the checks-off rerun
+  bool corrected = false;  // corrected ECC counted
+  bool bad_rerun = false;  // a detection got through the held-off checks
+  bool not_made = false;   // the flip was not made as asked
+  Run normal, rerun;
+};
+
+struct Options {
+  std::string seed_name = "merlin";
+  unsigned flips = 200;
+  unsigned jobs = 2;
+  unsigned smax = 8;
+  double target = 0.999;
+  bool verbose = false;
+};
+
+std::vector<Spec> make_pool(const Options& options) {
+  std::vector<Spec> pool;
+  uint64_t base = seed_of(options.seed_name);
+  for (unsigned s = 2; s <= options.smax; s++) {
+    for (unsigned w = 1; w <= 5; w++) {
+      Spec spec;
+      spec.opcode = OP_MODEXP;
+      spec.s = s;
+      spec.window = w;
+      spec.x_bits = std::min(64u * s, 96u + 8 * w);
+      spec.r2n = (s + w) % 2;
+      spec.seed = base + 1000 * s + w;
+      spec.label = "modexp s=" + std::to_string(s) + " w=" + std::to_string(w);
+      pool.push_back(spec);
+    }
+    Spec spec;
+    spec.opcode = OP_MODMUL;
+    spec.s = s;
+    spec.window = 1 + s % 5;
+    spec.r2n = s % 2;
+    spec.seed = base + 1000 * s + 17;
+    spec.label = "modmul s=" + std::to_string(s);
+    pool.push_back(spec);
+  }
+  return pool;
+}
+
+Flip choose_flip(std::mt19937_64& rng, const Golden& golden, const std::vector<std::vector<int>>& by_class) {
+  Flip flip;
+  int point_class = int(rng() % NUM_CLASS);
+  const std::vector<int>& points = by_class[point_class];
+  const unsigned length = golden.spec.s + 1;
+  if (point_class == CL_STORE) {
+    // the two banks of the job's context
+    int ctx = golden.run.ctx < 0 ? 0 : golden.run.ctx;
+    flip.point = points[(2 * ctx + rng() % 2) % points.size()];
+    std::vector<unsigned> words = live_store_words(length);
+    flip.word = int(words[rng() % words.size()]);
+  } else {
+    flip.point = points[rng() % points.size()];
+  }
+  const Point& point = g_points[flip.point];
+  flip.bit = int(rng() % unsigned(point.width));
+  if (point_class == CL_BUFFER) flip.word = int(rng() % std::min(unsigned(point.depth), 2 * length + 2));
+  if (point_class == CL_WRAP && point.depth) flip.word = int(rng() % unsigned(point.depth));
+  uint64_t span = golden.run.end_cycle - golden.run.fetch_cycle;
+  flip.cycle = golden.run.fetch_cycle + rng() % span;
+  return flip;
+}
+
+void classify(Record& record, const Golden& golden) {
+  const Run& normal = record.normal;
+  record.corrected = normal.counters[0] != 0;
+  bool hung = !normal.completed;
+  if (normal.wrong || (normal.completed && normal.status == ST_OK && !result_good(normal))) {
+    record.outcome = ESCAPED;
+  } else if (detected(normal)) {
+    record.outcome = CAUGHT;
+  } else if (hung) {
+    record.outcome = HUNG;
+  } else if (result_good(normal)) {
+    record.outcome = MASKED;
+  } else {
+    // no detection, no wrong bytes, but not a good completion either
+    record.outcome = ESCAPED;
+  }
+  (void)golden;
+}
+
+std::string describe(const Record& r, const std::vector<Golden>& pool) {
+  const Point& point = g_points[r.flip.point];
+  char text[400];
+  snprintf(text, sizeof text, "flip %u: %s bit %d%s cycle %llu (%llu after fetch), job %s", r.index, point.name.c_str(),
+           r.flip.bit, point.depth ? (" word " + std::to_string(r.flip.word)).c_str() : "",
+           (unsigned long long)r.flip.cycle, (unsigned long long)(r.flip.cycle - pool[r.golden].run.fetch_cycle),
+           pool[r.golden].spec.label.c_str());
+  return text;
+}
+
+std::string seen(const Run& run) {
+  std::string text = run.completed ? std::string("completed ") + status_name(run.status) : "no completion";
+  if (run.flags & 1) text += " RETRIED";
+  text += run.written ? (run.wrong ? ", wrong result written" : ", result written") : ", no result written";
+  return text;
+}
+
+int campaign(const Options& options) {
+  std::vector<Spec> specs = make_pool(options);
+  std::vector<Golden> pool(specs.size());
+  unsigned failures = 0;
+
+  // GOLDEN RUNS
+  // Each job runs once without a flip. It must complete OK with the model's
+  // result, and its span from descriptor fetch to completion is where flips go.
+  {
+    std::atomic<unsigned> next{0};
+    std::vector<std::thread> workers;
+    for (unsigned j = 0; j < options.jobs; j++) {
+      workers.emplace_back([&] {
+        for (unsigned i = next++; i < pool.size(); i = next++) {
+          pool[i].spec = specs[i];
+          pool[i].run = run_job(specs[i], Flip(), false, 4000000);
+        }
+      });
+    }
+    for (auto& w : workers) w.join();
+  }
+  for (Golden& golden : pool) {
+    const Run& run = golden.run;
+    if (!result_good(run) || detected(run) || run.bench_errors || run.ctx < 0 || !run.flip_made) {
+      printf("FAIL golden %s: %s, %u bench errors%s%s\n", golden.spec.label.c_str(), seen(run).c_str(),
+             run.bench_errors, run.first_error.empty() ? "" : ", first: ", run.first_error.c_str());
+      failures++;
+    }
+    uint64_t span = run.end_cycle - run.fetch_cycle;
+    Descriptor d;
+    d.set(D_OPCODE, 1, golden.spec.opcode);
+    d.set(D_FLAGS, 1, golden.spec.r2n ? FLAG_R2N : 0);
+    d.set(D_WINDOW, 1, golden.spec.window);
+    d.set(D_NWORDS, 2, golden.spec.s);
+    d.set(D_XBITS, 2, golden.spec.opcode == OP_MODEXP ? golden.spec.x_bits : 0);
+    // two attempts, each within the watchdog bound, and the retry's reload
+    golden.limit = run.fetch_cycle + 2 * std::max(watchdog_bound(d), span) + span + 20000;
+  }
+  if (failures) {
+    printf("golden runs failed, no flips made\n");
+    printf("faults: 0 passed, %u failed\n", failures);
+    return 1;
+  }
+
+  std::vector<std::vector<int>> by_class(NUM_CLASS);
+  for (size_t i = 0; i < g_points.size(); i++) {
+    if (g_points[i].point_class >= 0 && g_points[i].width > 0) by_class[g_points[i].point_class].push_back(int(i));
+  }
+  for (int c = 0; c < NUM_CLASS; c++) {
+    if (by_class[c].empty()) {
+      printf("FAIL no injection point declared in class %s\n", kClassName[c]);
+      printf("faults: 0 passed, 1 failed\n");
+      return 1;
+    }
+  }
+  printf("seed %s, %u flips, %zu jobs, %zu points (", options.seed_name.c_str(), options.flips, pool.size(),
+         g_points.size());
+  for (int c = 0; c < NUM_CLASS; c++) printf("%s%s %zu", c ? ", " : "", kClassName[c], by_class[c].size());
+  printf(")\n");
+  fflush(stdout);
+
+  // FLIPS
+  std::vector<Record> records(options.flips);
+  const uint64_t base = seed_of(options.seed_name);
+  {
+    std::atomic<unsigned> next{0};
+    std::vector<std::thread> workers;
+    for (unsigned j = 0; j < options.jobs; j++) {
+      workers.emplace_back([&] {
+        for (unsigned i = next++; i < records.size(); i = next++) {
+          Record& r = records[i];
+          std::mt19937_64 rng(base ^ (0x9e3779b97f4a7c15ull * (i + 1)));
+          r.index = i;
+          r.golden = unsigned(rng() % pool.size());
+          const Golden& golden = pool[r.golden];
+          r.flip = choose_flip(rng, golden, by_class);
+          r.normal = run_job(golden.spec, r.flip, false, golden.limit);
+          r.not_made = !r.normal.flip_made;
+          classify(r, golden);
+          // The rerun with the checks held off decides whether the flip changes
+          // the result. Without a detection the two runs are the same.
+          if (r.outcome == CAUGHT) {
+            uint64_t span = golden.run.end_cycle - golden.run.fetch_cycle;
+            r.rerun = run_job(golden.spec, r.flip, true, golden.run.fetch_cycle + 3 * span + 5000);
+            r.changes = !result_good(r.rerun);
+            r.bad_rerun = detected(r.rerun);
+            r.not_made = r.not_made || !r.rerun.flip_made;
+          } else {
+            r.changes = r.outcome != MASKED;
+          }
+        }
+      });
+    }
+    for (auto& w : workers) w.join();
+  }
+
+  // SUMMARY
+  unsigned count[NUM_CLASS][NUM_OUTCOME] = {};
+  unsigned changing[NUM_CLASS] = {}, caught_changing[NUM_CLASS] = {}, corrected[NUM_CLASS] = {};
+  unsigned passed = 0, failed = 0, bad_reruns = 0;
+  for (const Record& r : records) {
+    int c = g_points[r.flip.point].point_class;
+    count[c][r.outcome]++;
+    changing[c] += r.changes;
+    caught_changing[c] += r.changes && r.outcome == CAUGHT;
+    corrected[c] += r.corrected;
+    if (r.not_made) {
+      printf("FAIL %s: the flip was not made or not held after its release\n", describe(r, pool).c_str());
+      failed++;
+    } else if (r.bad_rerun) {
+      printf("FAIL %s: detection with the checks held off (%s)\n", describe(r, pool).c_str(), seen(r.rerun).c_str());
+      bad_reruns++;
+      failed++;
+    } else if (r.outcome == ESCAPED || r.outcome == HUNG) {
+      printf("FAIL %s: %s, expected a detection or the model's result\n", describe(r, pool).c_str(),
+             seen(r.normal).c_str());
+      failed++;
+    } else {
+      passed++;
+    }
+    if (options.verbose)
+      printf("  %s: %s%s, %s\n", describe(r, pool).c_str(), kOutcomeName[r.outcome],
+             r.changes ? " result-changing" : "", seen(r.normal).c_str());
+  }
+
+  printf("\n%-14s %7s %7s %7s %7s %7s %9s %9s\n", "class", "flips", "caught", "masked", "escaped", "hung",
+         "changing", "corrected");
+  unsigned total[NUM_OUTCOME] = {}, total_changing = 0, total_caught_changing = 0, total_corrected = 0;
+  for (int c = 0; c < NUM_CLASS; c++) {
+    unsigned flips = 0;
+    for (int o = 0; o < NUM_OUTCOME; o++) {
+      flips += count[c][o];
+      total[o] += count[c][o];
+    }
+    total_changing += changing[c];
+    total_caught_changing += caught_changing[c];
+    total_corrected += corrected[c];
+    printf("%-14s %7u %7u %7u %7u %7u %9u %9u\n", kClassName[c], flips, count[c][CAUGHT], count[c][MASKED],
+           count[c][ESCAPED], count[c][HUNG], changing[c], corrected[c]);
+  }
+  printf("%-14s %7u %7u %7u %7u %7u %9u %9u\n", "all", options.flips, total[CAUGHT], total[MASKED], total[ESCAPED],
+         total[HUNG], total_changing, total_corrected);
+
+  double fraction = total_changing ? double(total_caught_changing) / total_changing : 0.0;
+  bool met = total_changing && fraction >= options.target;
+  printf("caught %u of %u result-changing flips: %.2f %%, target %.1f %%: %s\n", total_caught_changing,
+         total_changing, 100.0 * fraction, 100.0 * options.target,
+         !total_changing ? "FAIL (no result-changing flip)" : met ? "met" : "MISSED");
+  if (met) passed++;
+  else failed++;
+  printf("faults: %u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto value = [&]() -> std::string { return i + 1 < argc ? argv[++i] : ""; };
+    if (arg == "--seed") options.seed_name = value();
+    else if (arg == "--flips") options.flips = unsigned(std::stoul(value()));
+    else if (arg == "--jobs") options.jobs = std::max(1u, unsigned(std::stoul(value())));
+    else if (arg == "--smax") options.smax = std::min(8u, std::max(2u, unsigned(std::stoul(value()))));
+    else if (arg == "--verbose") options.verbose = true;
+    else if (arg.rfind("+", 0) == 0) continue;
+    else {
+      printf("unknown argument %s\n", arg.c_str());
+      printf("faults: 0 passed, 1 failed\n");
+      return 1;
+    }
+  }
+  return campaign(options);
+}

@@ -1,0 +1,46 @@
+# FAULT CAMPAIGN
+# A build of its own with the flip module bound in and no checkers, since a
+# checker would stop on the very state that a flip makes. Each run closes with
+# "faults: N passed, N failed", and a run that stops before that line counts
+# as one failure.
+
+FAULTS_DIR        := dv/faults
+FAULTS_BUILD      := $(BUILD)/faults
+FAULTS_SIM        := $(FAULTS_BUILD)/obj/Vozp_pka
+FAULTS_SEED       ?= merlin
+FAULTS_FLIPS      ?= 10000
+FAULTS_TEST_SEED  ?= harrier
+FAULTS_TEST_FLIPS ?= 200
+FAULTS_JOBS       ?= 2
+FAULTS_SV         := $(FAULTS_DIR)/ozp_flip_inject.sv $(FAULTS_DIR)/ozp_flip_binds.sv
+FAULTS_SRCS       := $(FAULTS_DIR)/campaign.cpp \
+                     $(addprefix dv/tb/,axi_mem.cpp axil_drv.cpp bench.cpp bignum.cpp model.cpp ref_openssl.cpp)
+FAULTS_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) -O2 \
+                     --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
+                     -Mdir $(FAULTS_BUILD)/obj \
+                     -CFLAGS "-O2 -std=c++17 -pthread -I$(CURDIR)/dv/tb" -LDFLAGS "-lcrypto -pthread"
+
+TEST_TARGETS += test-faults
+
+.PHONY: faults test-faults faults-build
+
+$(FAULTS_SIM): $(FAULTS_SV) $(FAULTS_SRCS) $(wildcard dv/tb/*.h) $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/*/*.v)
+	@mkdir -p $(FAULTS_BUILD)/obj
+	$(VERILATOR) $(FAULTS_VFLAGS) $(FAULTS_SV) $(addprefix $(CURDIR)/,$(FAULTS_SRCS)) \
+	  > $(FAULTS_BUILD)/build.log 2>&1 || { tail -40 $(FAULTS_BUILD)/build.log; exit 1; }
+
+faults-build: $(FAULTS_SIM)
+
+# FAULT_RUN seed flips log
+define FAULTS_RUN
+	@$(MAKE) --no-print-directory faults-build || { echo "faults: 0 passed, 1 failed"; exit 1; }
+	@$(FAULTS_SIM) --seed $(1) --flips $(2) --jobs $(FAULTS_JOBS) | tee $(3); \
+	grep -q '^faults: [0-9]* passed, [0-9]* failed$$' $(3) || { echo "faults: 0 passed, 1 failed"; exit 1; }; \
+	grep -q '^faults: [0-9]* passed, 0 failed$$' $(3)
+endef
+
+test-faults:
+	$(call FAULTS_RUN,$(FAULTS_TEST_SEED),$(FAULTS_TEST_FLIPS),$(FAULTS_BUILD)/test.log)
+
+faults:
+	$(call FAULTS_RUN,$(FAULTS_SEED),$(FAULTS_FLIPS),$(FAULTS_BUILD)/campaign.log)
