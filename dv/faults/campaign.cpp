@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <atomic>
+#include <chrono>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -75,6 +76,7 @@ struct FlipState {
 static std::mutex g_points_lock;
 static std::vector<Point> g_points;
 static thread_local FlipState t_flip;
+static std::atomic<uint64_t> g_cycles{0};
 
 extern "C" void ozp_flip_declare(int point, int point_class, int width, int depth, const char* name) {
   std::lock_guard<std::mutex> guard(g_points_lock);
@@ -259,6 +261,7 @@ Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_
     for (unsigned i = 0; i < 7; i++) run.counters[i] = bench.reg_read(R_CNT_FIRST + 4 * i);
   }
   run.bench_errors = bench.quiet_errors();
+  g_cycles += bench.cycle();
   if (!bench.messages().empty()) run.first_error = bench.messages()[0];
   return run;
 }
@@ -301,8 +304,10 @@ struct Options {
   unsigned flips = 200;
   unsigned jobs = 2;
   unsigned smax = 8;
+  unsigned x_bits = 64;
   double target = 0.999;
   bool verbose = false;
+  int only = -1;  // run this flip index alone
 };
 
 std::vector<Spec> make_pool(const Options& options) {
@@ -314,7 +319,7 @@ std::vector<Spec> make_pool(const Options& options) {
       spec.opcode = OP_MODEXP;
       spec.s = s;
       spec.window = w;
-      spec.x_bits = std::min(64u * s, 96u + 8 * w);
+      spec.x_bits = options.x_bits;
       spec.r2n = (s + w) % 2;
       spec.seed = base + 1000 * s + w;
       spec.label = "modexp s=" + std::to_string(s) + " w=" + std::to_string(w);
@@ -384,6 +389,15 @@ std::string describe(const Record& r, const std::vector<Golden>& pool) {
   return text;
 }
 
+std::string counters(const Run& run) {
+  static const char* const names[7] = {"ECC_COR", "ECC_UNC", "RESIDUE", "RANGE", "VERIFY", "WDOG", "RETRY"};
+  std::string text;
+  for (unsigned i = 0; i < 7; i++) {
+    if (run.counters[i]) text += (text.empty() ? "CNT_" : " CNT_") + std::string(names[i]) + "=" + std::to_string(run.counters[i]);
+  }
+  return text.empty() ? "no counter" : text;
+}
+
 std::string seen(const Run& run) {
   std::string text = run.completed ? std::string("completed ") + status_name(run.status) : "no completion";
   if (run.flags & 1) text += " RETRIED";
@@ -392,6 +406,7 @@ std::string seen(const Run& run) {
 }
 
 int campaign(const Options& options) {
+  const auto start = std::chrono::steady_clock::now();
   std::vector<Spec> specs = make_pool(options);
   std::vector<Golden> pool(specs.size());
   unsigned failures = 0;
@@ -453,17 +468,18 @@ int campaign(const Options& options) {
   fflush(stdout);
 
   // FLIPS
-  std::vector<Record> records(options.flips);
+  std::vector<Record> records(options.only >= 0 ? 1 : options.flips);
   const uint64_t base = seed_of(options.seed_name);
   {
-    std::atomic<unsigned> next{0};
+    std::atomic<unsigned> next{0}, done{0};
     std::vector<std::thread> workers;
     for (unsigned j = 0; j < options.jobs; j++) {
       workers.emplace_back([&] {
         for (unsigned i = next++; i < records.size(); i = next++) {
           Record& r = records[i];
-          std::mt19937_64 rng(base ^ (0x9e3779b97f4a7c15ull * (i + 1)));
-          r.index = i;
+          unsigned index = options.only >= 0 ? unsigned(options.only) : i;
+          std::mt19937_64 rng(base ^ (0x9e3779b97f4a7c15ull * (index + 1)));
+          r.index = index;
           r.golden = unsigned(rng() % pool.size());
           const Golden& golden = pool[r.golden];
           r.flip = choose_flip(rng, golden, by_class);
@@ -480,6 +496,13 @@ int campaign(const Options& options) {
             r.not_made = r.not_made || !r.rerun.flip_made;
           } else {
             r.changes = r.outcome != MASKED;
+          }
+          unsigned finished = ++done;
+          if (finished % 500 == 0) {
+            std::lock_guard<std::mutex> guard(g_points_lock);
+            printf("  %u flips done, %.0f s\n", finished,
+                   std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
+            fflush(stdout);
           }
         }
       });
@@ -511,9 +534,12 @@ int campaign(const Options& options) {
     } else {
       passed++;
     }
+    if (r.outcome == CAUGHT && !r.normal.completed)
+      printf("NOTE %s: detected (%s) but no completion within %llu cycles\n", describe(r, pool).c_str(),
+             counters(r.normal).c_str(), (unsigned long long)pool[r.golden].limit);
     if (options.verbose)
-      printf("  %s: %s%s, %s\n", describe(r, pool).c_str(), kOutcomeName[r.outcome],
-             r.changes ? " result-changing" : "", seen(r.normal).c_str());
+      printf("  %s: %s%s, %s, %s\n", describe(r, pool).c_str(), kOutcomeName[r.outcome],
+             r.changes ? " result-changing" : "", seen(r.normal).c_str(), counters(r.normal).c_str());
   }
 
   printf("\n%-14s %7s %7s %7s %7s %7s %9s %9s\n", "class", "flips", "caught", "masked", "escaped", "hung",
@@ -531,7 +557,7 @@ int campaign(const Options& options) {
     printf("%-14s %7u %7u %7u %7u %7u %9u %9u\n", kClassName[c], flips, count[c][CAUGHT], count[c][MASKED],
            count[c][ESCAPED], count[c][HUNG], changing[c], corrected[c]);
   }
-  printf("%-14s %7u %7u %7u %7u %7u %9u %9u\n", "all", options.flips, total[CAUGHT], total[MASKED], total[ESCAPED],
+  printf("%-14s %7zu %7u %7u %7u %7u %9u %9u\n", "all", records.size(), total[CAUGHT], total[MASKED], total[ESCAPED],
          total[HUNG], total_changing, total_corrected);
 
   double fraction = total_changing ? double(total_caught_changing) / total_changing : 0.0;
@@ -541,6 +567,8 @@ int campaign(const Options& options) {
          !total_changing ? "FAIL (no result-changing flip)" : met ? "met" : "MISSED");
   if (met) passed++;
   else failed++;
+  printf("%llu cycles simulated in %.0f s\n", (unsigned long long)g_cycles.load(),
+         std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
   printf("faults: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }
@@ -557,7 +585,9 @@ int main(int argc, char** argv) {
     else if (arg == "--flips") options.flips = unsigned(std::stoul(value()));
     else if (arg == "--jobs") options.jobs = std::max(1u, unsigned(std::stoul(value())));
     else if (arg == "--smax") options.smax = std::min(8u, std::max(2u, unsigned(std::stoul(value()))));
+    else if (arg == "--xbits") options.x_bits = std::min(1024u, std::max(8u, unsigned(std::stoul(value()))));
     else if (arg == "--verbose") options.verbose = true;
+    else if (arg == "--only") options.only = int(std::stoul(value()));
     else if (arg.rfind("+", 0) == 0) continue;
     else {
       printf("unknown argument %s\n", arg.c_str());

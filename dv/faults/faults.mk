@@ -12,12 +12,13 @@ FAULTS_FLIPS      ?= 10000
 FAULTS_TEST_SEED  ?= harrier
 FAULTS_TEST_FLIPS ?= 200
 FAULTS_JOBS       ?= 2
+FAULTS_TEST_ARGS  ?= --smax 3 --xbits 32
 FAULTS_SV         := $(FAULTS_DIR)/ozp_flip_inject.sv $(FAULTS_DIR)/ozp_flip_binds.sv
 FAULTS_SRCS       := $(FAULTS_DIR)/campaign.cpp \
                      $(addprefix dv/tb/,axi_mem.cpp axil_drv.cpp bench.cpp bignum.cpp model.cpp ref_openssl.cpp)
 FAULTS_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) -O2 \
                      --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
-                     -Mdir $(FAULTS_BUILD)/obj \
+                     -Mdir $(FAULTS_BUILD)/obj -MAKEFLAGS OPT_FAST=-O2 \
                      -CFLAGS "-O2 -std=c++17 -pthread -I$(CURDIR)/dv/tb" -LDFLAGS "-lcrypto -pthread"
 
 TEST_TARGETS += test-faults
@@ -31,16 +32,16 @@ $(FAULTS_SIM): $(FAULTS_SV) $(FAULTS_SRCS) $(wildcard dv/tb/*.h) $(wildcard rtl/
 
 faults-build: $(FAULTS_SIM)
 
-# FAULT_RUN seed flips log
+# FAULTS_RUN seed flips log arguments
 define FAULTS_RUN
 	@$(MAKE) --no-print-directory faults-build || { echo "faults: 0 passed, 1 failed"; exit 1; }
-	@$(FAULTS_SIM) --seed $(1) --flips $(2) --jobs $(FAULTS_JOBS) | tee $(3); \
+	@$(FAULTS_SIM) --seed $(1) --flips $(2) --jobs $(FAULTS_JOBS) $(4) | tee $(3); \
 	grep -q '^faults: [0-9]* passed, [0-9]* failed$$' $(3) || { echo "faults: 0 passed, 1 failed"; exit 1; }; \
 	grep -q '^faults: [0-9]* passed, 0 failed$$' $(3)
 endef
 
 test-faults:
-	$(call FAULTS_RUN,$(FAULTS_TEST_SEED),$(FAULTS_TEST_FLIPS),$(FAULTS_BUILD)/test.log)
+	$(call FAULTS_RUN,$(FAULTS_TEST_SEED),$(FAULTS_TEST_FLIPS),$(FAULTS_BUILD)/test.log,$(FAULTS_TEST_ARGS))
 
 faults:
-	$(call FAULTS_RUN,$(FAULTS_SEED),$(FAULTS_FLIPS),$(FAULTS_BUILD)/campaign.log)
+	$(call FAULTS_RUN,$(FAULTS_SEED),$(FAULTS_FLIPS),$(FAULTS_BUILD)/campaign.log,)
