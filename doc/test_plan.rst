@@ -95,8 +95,8 @@ Jobs and flips
 --------------
 
 The job pool holds one MODEXP per modulus length s = 2 to 8 words and window
-width w = 1 to 5, with exponents of 104 to 136 bits, and one MODMUL per length,
-each on operands from the campaign seed. R² is supplied for half of them.
+width w = 1 to 5, with 64-bit exponents, and one MODMUL per length, each on
+operands from the campaign seed. R² is supplied for half of them.
 Every job first runs once without a flip. It must complete OK with the model's
 result, and its span from the descriptor fetch to the completion write is
 where its flips go. For each flip the driver draws a job from the pool, an
@@ -144,6 +144,9 @@ the fault counters.
   CNT_ECC_COR, a FAULT status or the RETRIED flag.
 * Hung: no detection and no completion within two watchdog bounds and the
   span of the clean run. This is counted with the escapes.
+
+A caught flip whose job never completes is still caught, because nothing wrong
+was released, but the ring is stuck, so the driver prints a note for it.
 * Masked: no detection and the model's result written.
 
 A flip changes the result when the same job with the same flip, run again
@@ -164,11 +167,19 @@ job. Every such line and a fraction below target is one failure.
 Running it
 ----------
 
-* ``make test-faults`` runs 200 flips from seed ``harrier`` in two threads and
-  is part of ``make test``.
+* ``make test-faults`` runs 200 flips from seed ``harrier`` in two threads, on
+  lengths 2 and 3 with 32-bit exponents, and is part of ``make test``.
 * ``make faults`` runs 10,000 flips from seed ``merlin`` outside CI. The seed
   and the count are ``FAULTS_SEED`` and ``FAULTS_FLIPS``, and the threads
-  ``FAULTS_JOBS``.
+  ``FAULTS_JOBS``. A flip depends only on the seed and its index, so a shorter
+  run is a prefix of the full one, and ``--only N`` on the campaign binary
+  repeats flip N alone.
+
+Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
+store scrub before its job, and the top level simulates at about 1,500 to
+2,000 cycles a second per thread on a shared machine. The short subset takes
+about 7 minutes, over its 3-minute aim, and the full campaign about 5 to 6
+hours with two threads.
 
 Exclusions
 ----------
