@@ -57,6 +57,7 @@ equiv:
 
 # TESTS
 -include dv/array/array.mk
+-include dv/alu/alu.mk
 -include dv/tb/tb.mk
 -include dv/faults/faults.mk
 

@@ -1,7 +1,9 @@
-// Scrub-before-reuse harness of one fault-manager context.
+// Harness of one fault-manager context: scrub before reuse, and a job that counts past its bound is stopped.
 `include "ozp_defs.vh"
 
-module ozp_fault_ctx_scrub (
+module ozp_fault_ctx_prop #(
+    parameter CHECK_WDOG = 0
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        alloc,
@@ -27,14 +29,16 @@ module ozp_fault_ctx_scrub (
   wire       scrub_req;
   wire       rel_grant;
   wire       stop;
+  wire       retry;
   wire       end_job;
   wire [7:0] end_status;
-  wire [4:0] events;
+  wire [5:0] events;
 
   reg        init_reg = 1'b1;
   reg        dirty_reg;  // released or reset, no scrub finished since
   reg        pending_reg;  // scrub requested and not finished
   reg        owned_reg;  // allocated and not yet released
+  reg        may_start_reg;  // allocated or restarted, not yet started
 
   ozp_fault_ctx u_dut (
       .clk        (clk),
@@ -60,12 +64,14 @@ module ozp_fault_ctx_scrub (
       .rel_req    (rel_req),
       .rel_grant  (rel_grant),
       .stop       (stop),
+      .retry      (retry),
       .end_job    (end_job),
       .end_status (end_status),
       .ev_residue (events[0]),
       .ev_range   (events[1]),
       .ev_verify  (events[2]),
       .ev_wdog    (events[3]),
+      .ev_retry   (events[5]),
       .ev_fault   (events[4])
   );
 
@@ -103,6 +109,44 @@ module ozp_fault_ctx_scrub (
     assume (!alloc || clean);
     assume (!release_ctx || owned_reg);
     assume (!(alloc && release_ctx));
+    assume (!wd_start || may_start_reg);
+  end
+
+  // The watchdog proof runs with short bounds and no bursts, so the count stays small.
+  always @(*) begin
+    if (CHECK_WDOG) begin
+      assume (wd_bound < 32'd64);
+      assume (wd_allow == 32'd0);
+      assume (!dma_burst);
+    end
+  end
+
+  // COUNTED CYCLES
+  // Cycles counted since the job's last start while it is neither stopped,
+  // released nor handed back.
+  reg        active_reg;
+  reg [31:0] bound_reg;
+  reg [31:0] counted_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || release_ctx || wd_start || stop) begin
+      may_start_reg <= 1'b0;
+    end else if (alloc || retry) begin
+      may_start_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || release_ctx || stop || st_released || end_job) begin
+      active_reg  <= 1'b0;
+      counted_reg <= 32'd0;
+    end else if (wd_start && !active_reg) begin
+      active_reg  <= 1'b1;
+      bound_reg   <= wd_bound;
+      counted_reg <= 32'd0;
+    end else if (active_reg && wd_count_en) begin
+      counted_reg <= counted_reg + 32'd1;
+    end
   end
 
   // PROPERTIES
@@ -111,6 +155,9 @@ module ozp_fault_ctx_scrub (
       assert (!clean || !dirty_reg);
       assert (!clean || !owned_reg);
       assert (!(scrub_req && owned_reg));
+    end
+    if (CHECK_WDOG && !init_reg && rst_n) begin
+      assert (!active_reg || (counted_reg <= bound_reg + 32'd3));
     end
   end
 
