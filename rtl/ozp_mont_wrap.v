@@ -14,6 +14,7 @@ module ozp_mont_wrap #(
     input wire        in_valid,
     input wire        in_slot,
     input wire        in_first,
+    input wire        in_last,
     input wire        in_result,
     input wire [63:0] in_b,
     input wire [63:0] in_n,
@@ -61,7 +62,7 @@ module ozp_mont_wrap #(
   // Kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire               desc_ready;
-  wire    [     2:0] desc_count;
+  wire    [     3:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [   127:0] bn_rd_data;
   wire    [    63:0] t_rd_data;
@@ -74,6 +75,20 @@ module ozp_mont_wrap #(
   reg     [  AW-1:0] wr_ptr_reg;
   reg     [  AW-1:0] rd_ptr_reg;
   reg     [    AW:0] slot_count_reg [0:NS-1];
+
+  // Beat flags of the FIFO, kept per entry so that a row cut short by a
+  // fault stays with its own slot
+  localparam F_SLOT = 0;
+  localparam F_FIRST = 1;
+  localparam F_LAST = 2;
+  reg     [     2:0] flag_reg       [0:DEPTH-1];
+  reg                open_reg;  // the last beat pushed did not end its row
+  wire               frag_start;
+  wire               frag_close;
+  wire               head_last;
+  wire               head_slot;
+  wire               head_first;
+  wire               fifo_ready;
 
   wire    [NREQ-1:0] req;
   wire    [NREQ-1:0] grant;
@@ -100,6 +115,11 @@ module ozp_mont_wrap #(
   wire               cut_beat;
   wire    [  LW-1:0] cut_len;
   wire    [    LW:0] cut_offset;
+  reg     [    LW:0] slot_offset    [0:NS-1];
+  reg     [  NS-1:0] slot_cut_ok;
+  reg     [  NS-1:0] slot_straight;
+  wire               cut_free;
+  wire               straight;
   reg                cut_active_reg;
   reg     [  LW-1:0] cut_left_reg;
   reg     [     1:0] cut_delay_reg;
@@ -156,18 +176,23 @@ module ozp_mont_wrap #(
   reg     [    LW:0] bound_after    [0:NS-1];
   reg     [  NS-1:0] shared_next;
   wire    [    LW:0] cut_bound;
-  wire               cut_shared;
   wire               pick_slot;
   wire    [    LW:0] pick_bound;
   wire               pick_shared;
   wire    [    LW:0] pick_offset;
   wire               entry_valid;
   wire               entry_slot;
-  wire    [  LW-1:0] entry_row;
   wire    [    LW:0] entry_bound;
   wire    [  LW-1:0] entry_len;
-  wire    [    LW:0] entry_sum;
-  wire    [  LW-1:0] entry_next;
+  wire               entry_queued;
+  reg     [  LW-1:0] entry_next;
+  reg     [  LW-1:0] next_queued    [0:NS-1];
+  reg     [  LW-1:0] next_first     [0:NS-1];
+  reg     [    LW:0] bound_queued   [0:NS-1];
+  reg     [    LW:0] bound_first    [0:NS-1];
+  reg     [    LW:0] after_bound;
+  reg     [NS*NS-1:0] shared_if;
+  integer            e;
 
   // ENTRY OCCUPANCY
   // A row may start its beats at element 0 only once every beat committed
@@ -187,14 +212,29 @@ module ozp_mont_wrap #(
   assign fifo_empty = (wr_ptr_reg == rd_ptr_reg);
   assign cut_len    = len[in_slot*LW+:LW];
   assign cut_bound  = bound_reg[in_slot];
-  assign cut_shared = shared_reg[in_slot];
-  assign cut_offset = cut_shared ? occ_reg : block_reg;
-  assign cut_start  = in_valid && !in_result && in_first && fifo_empty && !cut_active_reg &&
-                      !run_active_reg && (inj_req == {NS{1'b0}}) && (cut_offset <= MAX_DELAY);
-  assign cut_beat   = cut_start || cut_active_reg;
+  // The offsets are compared per slot before the slot of the arriving beat
+  // picks one, to keep the path from the last element to element 0 short.
+  always @(*) begin
+    for (k = 0; k < NS; k = k + 1) begin
+      slot_offset[k]   = shared_reg[k] ? occ_reg : block_reg;
+      slot_cut_ok[k]   = (slot_offset[k] <= MAX_DELAY);
+      slot_straight[k] = (slot_offset[k] == {(LW + 1) {1'b0}});
+    end
+  end
+
+  assign cut_offset = slot_offset[in_slot];
+  assign cut_free   = fifo_empty && !cut_active_reg && !run_active_reg;
+  assign cut_start  = in_valid && !in_result && in_first && cut_free &&
+                      (inj_req == {NS{1'b0}}) && slot_cut_ok[in_slot];
+
+  // A beat goes straight to element 0 in this cycle
+  assign straight   = (cut_start && slot_straight[in_slot]) ||
+                      (cut_active_reg && (cut_delay_reg == 2'd0) && in_valid && !in_result &&
+                       !in_first);
+  assign cut_beat   = cut_start || (cut_active_reg && in_valid && !in_result && !in_first);
   assign cut_delay  = cut_start ? cut_offset[1:0] : cut_delay_reg;
-  assign cut_last   = cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
-                                  (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1});
+  assign cut_last   = in_last || (cut_start ? (cut_len == {{(LW - 1) {1'b0}}, 1'b1}) :
+                                            (cut_left_reg == {{(LW - 1) {1'b0}}, 1'b1}));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,12 +243,14 @@ module ozp_mont_wrap #(
       cut_delay_reg  <= 2'd0;
     end else begin
       if (cut_start) begin
-        cut_active_reg <= (cut_len != {{(LW - 1) {1'b0}}, 1'b1});
+        cut_active_reg <= !cut_last;
         cut_left_reg   <= cut_len - 1'b1;
         cut_delay_reg  <= cut_offset[1:0];
-      end else if (cut_active_reg) begin
-        cut_active_reg <= (cut_left_reg != {{(LW - 1) {1'b0}}, 1'b1});
+      end else if (cut_beat) begin
+        cut_active_reg <= !cut_last;
         cut_left_reg   <= cut_left_reg - 1'b1;
+      end else begin
+        cut_active_reg <= 1'b0;
       end
     end
   end
@@ -240,6 +282,36 @@ module ozp_mont_wrap #(
   // Result rows leave the ring at the taps and are never pushed. B and N are
   // written with the beat and T two cycles later, as the elements pass them.
   assign push = in_valid && !in_result && !cut_beat;
+
+  // A row in the FIFO starts with a first beat, after a last beat, or after a
+  // cycle without a push. A row that stops without its last beat gets its
+  // last flag when the next row starts or the beats stop, so that every row
+  // held has one descriptor and ends.
+  assign frag_start = push && (in_first || !open_reg);
+  assign frag_close = open_reg && (!push || in_first);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+    end else begin
+      open_reg <= push ? !in_last : 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frag_close) begin
+      flag_reg[wr_ptr_reg-1'b1][F_LAST] <= 1'b1;
+    end
+    if (push) begin
+      flag_reg[wr_ptr_reg] <= {in_last, frag_start, in_slot};
+    end
+  end
+
+  // The head entry may be closed in the cycle it is read
+  assign head_slot  = flag_reg[rd_ptr_reg][F_SLOT];
+  assign head_first = flag_reg[rd_ptr_reg][F_FIRST];
+  assign head_last  = flag_reg[rd_ptr_reg][F_LAST] ||
+                      (frag_close && (rd_ptr_reg == wr_ptr_reg - 1'b1));
 
   ozp_ram_2p #(
       .DEPTH(DEPTH),
@@ -289,16 +361,17 @@ module ozp_mont_wrap #(
   end
 
   // Row descriptors, one per row held. A slot has at most one row waiting
-  // here at a time, so four entries leave room for rows being drained.
+  // here at a time, so eight entries leave room for rows being drained and
+  // for rows cut short by a fault.
   ozp_fifo #(
       .WIDTH(1),
-      .DEPTH(4),
-      .AW   (2)
+      .DEPTH(8),
+      .AW   (3)
   ) u_desc (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (push && in_first),
+      .in_valid (frag_start),
       .in_ready (desc_ready),
       .in_data  (in_slot),
       .out_valid(desc_valid),
@@ -329,12 +402,16 @@ module ozp_mont_wrap #(
   );
 
   assign desc_pop = pick && grant[0];
-  assign issue = run_active_reg || pick;
+  // A queued row is issued beat by beat with the flags each beat was pushed
+  // with, and never beyond the beats held.
+  assign fifo_ready = !fifo_empty;
   assign issue_src = run_active_reg ? run_src_reg : grant_id;
-  assign issue_slot = run_active_reg ? run_slot_reg :
-                      (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
-  assign issue_left = run_active_reg ? run_left_reg : len[issue_slot*LW+:LW];
-  assign issue_last = (issue_left == {{(LW - 1) {1'b0}}, 1'b1});
+  assign issue = (run_active_reg && ((run_src_reg != SRC_WRAP) || fifo_ready)) || pick;
+  assign issue_slot = (issue_src == SRC_WRAP) ? head_slot : run_active_reg ? run_slot_reg :
+                      (grant_id == 2'd2);
+  assign issue_left = run_active_reg ? run_left_reg : len[pick_slot*LW+:LW];
+  assign issue_last = (issue_left == {{(LW - 1) {1'b0}}, 1'b1}) ||
+                      ((issue_src == SRC_WRAP) && head_last);
   assign pop = issue && (issue_src == SRC_WRAP);
 
   genvar s;
@@ -397,6 +474,16 @@ module ozp_mont_wrap #(
     end
   endfunction
 
+  function automatic [LW-1:0] row_after;  // row of the slot's next entry
+    input [LW-1:0] row;
+    input [LW-1:0] length;
+    reg [LW:0] sum;
+    begin
+      sum       = {1'b0, row} + PE_COUNT[LW:0];
+      row_after = (sum >= {1'b0, length}) ? sum[LW-1:0] - length : sum[LW-1:0];
+    end
+  endfunction
+
   // The candidates' flags are registered per slot, because a cut-through
   // decision feeds element 0 in the same cycle.
   assign pick_slot = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
@@ -407,20 +494,28 @@ module ozp_mont_wrap #(
   assign entry_slot = cut_start ? in_slot : pick_slot;
   assign entry_bound = cut_start ? cut_bound : pick_bound;
   assign entry_len = len[entry_slot*LW+:LW];
-  assign entry_row = (cut_start || (grant_id == SRC_WRAP)) ? next_row_reg[entry_slot] : {LW{1'b0}};
-  assign entry_sum = {1'b0, entry_row} + PE_COUNT[LW:0];
-  assign entry_next  = (entry_sum >= {1'b0, entry_len}) ? entry_sum[LW-1:0] - entry_len :
-                       entry_sum[LW-1:0];
+  assign entry_queued = cut_start || (grant_id == SRC_WRAP);
 
+  // Every outcome is worked out per entering slot from registers and lengths,
+  // and the entering slot only selects among them.
   always @(*) begin
+    for (e = 0; e < NS; e = e + 1) begin
+      next_queued[e]  = row_after(next_row_reg[e], len[e*LW+:LW]);
+      next_first[e]   = row_after({LW{1'b0}}, len[e*LW+:LW]);
+      bound_queued[e] = boundary(next_queued[e], len[e*LW+:LW]);
+      bound_first[e]  = boundary(next_first[e], len[e*LW+:LW]);
+      for (k = 0; k < NS; k = k + 1) begin
+        after_bound       = (k == e) ? bound_queued[e] : bound_reg[k];
+        shared_if[k*NS+e] = after_bound[LW] && bound_reg[e][LW] &&
+                            (after_bound[LW-1:0] <= bound_reg[e][LW-1:0]);
+      end
+    end
+    entry_next = entry_queued ? next_queued[entry_slot] : next_first[entry_slot];
     for (k = 0; k < NS; k = k + 1) begin
       bound_after[k] = bound_reg[k];
+      shared_next[k] = entry_queued && shared_if[k*NS+entry_slot];
     end
-    bound_after[entry_slot] = boundary(entry_next, entry_len);
-    for (k = 0; k < NS; k = k + 1) begin
-      shared_next[k] = bound_after[k][LW] && entry_bound[LW] &&
-                       (bound_after[k][LW-1:0] <= entry_bound[LW-1:0]);
-    end
+    bound_after[entry_slot] = entry_queued ? bound_queued[entry_slot] : bound_first[entry_slot];
   end
 
   always @(posedge clk) begin
@@ -454,6 +549,10 @@ module ozp_mont_wrap #(
       occ_reg   <= entry_end;
       block_reg <= entry_gap ? entry_end + CHAIN_GAP :
                    (block_step > entry_end) ? block_step : entry_end;
+    end else if (issue) begin
+      // A queued row that runs longer than its length keeps the entry busy
+      occ_reg   <= (occ_step < PICK_DELAY) ? PICK_DELAY : occ_step;
+      block_reg <= (block_step < PICK_DELAY) ? PICK_DELAY : block_step;
     end else begin
       occ_reg   <= occ_step;
       block_reg <= block_step;
@@ -474,7 +573,7 @@ module ozp_mont_wrap #(
   always @(posedge clk) begin
     beat_src_reg   <= issue_src;
     beat_slot_reg  <= issue_slot;
-    beat_first_reg <= !run_active_reg;
+    beat_first_reg <= (issue_src == SRC_WRAP) ? head_first : !run_active_reg;
     beat_last_reg  <= issue_last;
     out_slot_reg   <= beat_slot_reg;
     out_first_reg  <= beat_first_reg;
@@ -494,16 +593,19 @@ module ozp_mont_wrap #(
     end
   end
 
-  // Cut beats, straight or from the delay line
+  // Cut beats, straight or from the delay line. The occupancy count never
+  // lets two of them meet, and the straight beat is tested last because its
+  // select arrives last.
   always @(*) begin
-    cut_out_valid = 1'b1;
-    out_src       = OS_CUT0;
-    cut_out_slot  = in_slot;
-    cut_out_first = cut_start;
-    cut_out_last  = cut_last;
-    cut_out_b     = in_b;
-    cut_out_n     = in_n;
+    cut_out_valid = 1'b0;
+    out_src       = out_valid_reg ? OS_REG : OS_NONE;
+    cut_out_slot  = line_slot_reg[0];
+    cut_out_first = line_first_reg[0];
+    cut_out_last  = line_last_reg[0];
+    cut_out_b     = line_b_reg[0];
+    cut_out_n     = line_n_reg[0];
     if (line_valid_reg[1]) begin
+      cut_out_valid = 1'b1;
       out_src       = OS_CUT2;
       cut_out_slot  = line_slot_reg[1];
       cut_out_first = line_first_reg[1];
@@ -511,15 +613,17 @@ module ozp_mont_wrap #(
       cut_out_b     = line_b_reg[1];
       cut_out_n     = line_n_reg[1];
     end else if (line_valid_reg[0] && !line_two_reg) begin
+      cut_out_valid = 1'b1;
       out_src       = OS_CUT1;
-      cut_out_slot  = line_slot_reg[0];
-      cut_out_first = line_first_reg[0];
-      cut_out_last  = line_last_reg[0];
-      cut_out_b     = line_b_reg[0];
-      cut_out_n     = line_n_reg[0];
-    end else if (!(cut_beat && (cut_delay == 2'd0))) begin
-      cut_out_valid = 1'b0;
-      out_src       = out_valid_reg ? OS_REG : OS_NONE;
+    end
+    if (straight) begin
+      cut_out_valid = 1'b1;
+      out_src       = OS_CUT0;
+      cut_out_slot  = in_slot;
+      cut_out_first = cut_start;
+      cut_out_last  = cut_last;
+      cut_out_b     = in_b;
+      cut_out_n     = in_n;
     end
   end
 
