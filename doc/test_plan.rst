@@ -156,12 +156,13 @@ clean run, so everything up to the flip repeats exactly.
    * - Array
      - per element the A word, row flags, beat flags of the first and last
        stage, B and N words of the first and last stage, row indices, the
-       quotient and the tail flags, and per slot the issue registers, the row
+       quotient, the n' copies and the tail flags, and per slot the issue registers, the row
        counts, the length, n' and the result and write indices
    * - Accumulators
-     - per element the a·b low word, carry-save high words, the stage-3 low and
-       high sums, the previous high sum, the carries, the quotient-product high
-       word and the column output word
+     - per element the carry-save sum and carry registers of the a·b, quotient
+       and q·n multipliers, the stage-3 a·b low word, T word and high sum, the
+       previous high sum, the carries, the q·n high word and the column output
+       word
    * - Slot buffers
      - a word of the modulus, both A stages, both rows of the B stage, the
        result copies and both rows of the high and low result buffers, drawn

@@ -65,6 +65,7 @@ struct FlipState {
   uint64_t edge = 0;
   int point = -1;
   uint64_t cycle = 0;
+  uint64_t last = 0;  // last cycle of a repeated flip
   int bit = 0;
   int word = 0;
   bool checks_off = false;
@@ -91,7 +92,7 @@ extern "C" int ozp_flip_due(int* bit_index, int* word) {
   uint64_t now = t_flip.edge++;
   *bit_index = t_flip.bit;
   *word = t_flip.word;
-  return t_flip.point >= 0 && now == t_flip.cycle ? t_flip.point : -1;
+  return t_flip.point >= 0 && now >= t_flip.cycle && now <= t_flip.last ? t_flip.point : -1;
 }
 
 extern "C" int ozp_flip_checks_off() { return t_flip.checks_off; }
@@ -197,6 +198,7 @@ struct Flip {
   int bit = 0;
   int word = 0;
   uint64_t cycle = 0;
+  uint64_t repeat = 1;  // cycles in a row with the same flip
 };
 
 struct Run {
@@ -218,6 +220,7 @@ Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_
   t_flip = FlipState();
   t_flip.point = flip.point;
   t_flip.cycle = flip.cycle;
+  t_flip.last = flip.cycle + flip.repeat - 1;
   t_flip.bit = flip.bit;
   t_flip.word = flip.word;
   t_flip.checks_off = checks_off;
@@ -243,7 +246,9 @@ Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_
   run.fetch_cycle = job.fetch_cycle;
   run.end_cycle = job.cpl_aw_cycle;
   run.ctx = t_flip.job_ctx;
-  run.flip_made = flip.point < 0 ? t_flip.applied == 0 : t_flip.applied == 1 && t_flip.held;
+  run.flip_made = flip.point < 0       ? t_flip.applied == 0
+                  : flip.repeat == 1 ? t_flip.applied == 1 && t_flip.held
+                                     : t_flip.applied >= 1 && t_flip.held;
   const size_t length = 8ull * spec.s;
   std::vector<uint8_t> written = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), length);
   run.complete_write = job.result_seen.size() == length;
@@ -461,6 +466,33 @@ int campaign(const Options& options) {
       return 1;
     }
   }
+  // INJECTION SELF-TEST
+  // The same bit of a register that every row passes through, flipped in
+  // every cycle of the first job's span, must be detected or change the
+  // result. Otherwise flips do not reach the design.
+  for (const char* name : {"pe0.word_reg", "pe0.u_ab.sum_reg", "pe0.high3_reg", "wrap.out_b_reg"}) {
+    int point = -1;
+    for (size_t i = 0; i < g_points.size(); i++) {
+      if (g_points[i].name == name) point = int(i);
+    }
+    const Golden& golden = pool[0];
+    Flip flip;
+    flip.point = point;
+    flip.bit = 3;
+    flip.cycle = golden.run.fetch_cycle;
+    flip.repeat = golden.run.end_cycle - golden.run.fetch_cycle;
+    Run run = point < 0 ? Run() : run_job(golden.spec, flip, false, golden.limit);
+    bool reached = point >= 0 && run.flip_made && (detected(run) || !result_good(run));
+    printf("%s self-test: %s bit 3 in every cycle of %s: %s, %s\n", reached ? "PASS" : "FAIL", name,
+           golden.spec.label.c_str(), point < 0 ? "no such point" : seen(run).c_str(),
+           counters(run).c_str());
+    if (!reached) failures++;
+  }
+  if (failures) {
+    printf("faults: 0 passed, %u failed\n", failures);
+    return 1;
+  }
+
   printf("seed %s, %u flips, %zu jobs, %zu points (", options.seed_name.c_str(), options.flips, pool.size(),
          g_points.size());
   for (int c = 0; c < NUM_CLASS; c++) printf("%s%s %zu", c ? ", " : "", kClassName[c], by_class[c].size());
