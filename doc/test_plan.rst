@@ -132,7 +132,10 @@ inverted, made in the low half of a clock cycle and released at once, so the
 register holds the wrong value until its next write. A memory flip is a
 deposit of the word with one bit inverted into the macro model's array. The
 module reads every flipped value back after the release, and a flip that was
-not made or not held fails the run.
+not made or not held fails the run. Before the flips, a self-test holds one
+bit of four registers that every row passes through (the column output word,
+the a·b sum register, the stage-3 high sum and the wrap FIFO's B output)
+inverted for a whole job, and each must be detected or change the result.
 
 Jobs and flips
 --------------
@@ -220,10 +223,85 @@ Running it
   repeats flip N alone.
 
 Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
-store scrub before its job, and the top level simulates at about 1,500 to
-2,000 cycles a second per thread on a shared machine. The short subset takes
-about 7 minutes, over its 3-minute aim, and the full campaign about 5 to 6
-hours with two threads.
+store scrub before its job, and the top level simulates at about 2,000 cycles a
+second per thread on a shared machine. The short subset takes about 4 minutes,
+over its 3-minute aim, and the full campaign several hours with two threads.
+
+Most single-cycle flips are masked, because at s = 2 to 8 a product has 3 to 9
+rows, so most of the eight elements, and most buffer and FIFO words, hold no
+live value in a given cycle. Only the result-changing flips enter the figure.
+
+Results
+-------
+
+The full 10,000-flip run has not been made yet. Its first 800 flips (``make
+faults FAULTS_FLIPS=800``, seed ``merlin``, the retry in place) took 25
+minutes with two threads and gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Flips
+     - Caught
+     - Masked
+     - Escaped
+     - Hung
+     - Result-changing
+     - ECC corrected
+   * - Array
+     - 159
+     - 8
+     - 151
+     - 0
+     - 0
+     - 6
+     - 0
+   * - Accumulators
+     - 157
+     - 13
+     - 144
+     - 0
+     - 0
+     - 13
+     - 0
+   * - Slot buffers
+     - 174
+     - 3
+     - 171
+     - 0
+     - 0
+     - 3
+     - 0
+   * - Wrap FIFO
+     - 161
+     - 6
+     - 155
+     - 0
+     - 0
+     - 6
+     - 0
+   * - Operand store
+     - 149
+     - 0
+     - 149
+     - 0
+     - 0
+     - 0
+     - 9
+   * - All
+     - 800
+     - 30
+     - 770
+     - 0
+     - 0
+     - 28
+     - 9
+
+All 28 result-changing flips were caught (100 %). With so few result-changing
+flips this bounds the escape rate only loosely, and 99.9 % needs the full run.
+One caught flip (wrap FIFO read pointer, bit 4) raised a watchdog expiry but
+its job never completed, which leaves the ring stuck.
 
 Exclusions
 ----------
