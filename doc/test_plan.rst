@@ -224,7 +224,7 @@ Running it
 
 Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
 store scrub before its job, and the top level simulates at about 2,000 cycles a
-second per thread on a shared machine. The short subset takes about 4 minutes,
+second per thread on a shared machine. The short subset takes about 5 minutes,
 over its 3-minute aim, and the full campaign several hours with two threads.
 
 Most single-cycle flips are masked, because at s = 2 to 8 a product has 3 to 9
@@ -302,6 +302,9 @@ All 28 result-changing flips were caught (100 %). With so few result-changing
 flips this bounds the escape rate only loosely, and 99.9 % needs the full run.
 One caught flip (wrap FIFO read pointer, bit 4) raised a watchdog expiry but
 its job never completed, which leaves the ring stuck.
+
+The short subset finds only one result-changing flip in 200, so its fraction
+line checks little beyond the self-test and the absence of escapes.
 
 Exclusions
 ----------
