@@ -59,6 +59,7 @@ equiv:
 -include dv/array/array.mk
 -include dv/alu/alu.mk
 -include dv/tb/tb.mk
+-include dv/faults/faults.mk
 
 test: $(TEST_TARGETS)
 	@echo "all test targets ran: $(TEST_TARGETS)"

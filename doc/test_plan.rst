@@ -261,6 +261,208 @@ A case line can add ``probe=N`` to ``fault_row_count`` to print the first N
 values of its point instead of flipping it, and ``events=1`` to any case to
 print the events the bound module saw.
 
+Fault campaign
+==============
+
+The campaign measures how many single-bit upsets in the array, its
+accumulators, its buffers and the operand store are caught before a result is
+released. It has a Verilator build of its own (``dv/faults``): the top level
+with the flip module ``ozp_flip_inject`` bound in, the top-level testbench's
+AXI memory, register driver and model linked in, and no bound checkers,
+because a checker would stop on the very state that a flip creates. No
+product mode is involved. A register flip is a force of the value with one bit
+inverted, made in the low half of a clock cycle and released at once, so the
+register holds the wrong value until its next write. A memory flip is a
+deposit of the word with one bit inverted into the macro model's array. The
+module reads every flipped value back after the release, and a flip that was
+not made or not held fails the run. Before the flips, a self-test holds one
+bit of four registers that every row passes through (the column output word,
+the a·b sum register, the stage-3 high sum and the wrap FIFO's B output)
+inverted for a whole job, and each must be detected or change the result.
+
+Jobs and flips
+--------------
+
+The job pool holds one MODEXP per modulus length s = 2 to 8 words and window
+width w = 1 to 5, with 64-bit exponents, and one MODMUL per length, each on
+operands from the campaign seed. R² is supplied for half of them.
+Every job first runs once without a flip. It must complete OK with the model's
+result, and its span from the descriptor fetch to the completion write is
+where its flips go. For each flip the driver draws a job from the pool, an
+injection class (each class equally often), a point in that class, a bit, a
+word for a memory point, and a cycle in the job's span. The job then runs
+alone on ring 0 of a freshly reset block, with the same bench seed as its
+clean run, so everything up to the flip repeats exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Points
+   * - Array
+     - per element the A word, row flags, beat flags of the first and last
+       stage, B and N words of the first and last stage, row indices, the
+       quotient, the n' copies and the tail flags, and per slot the issue registers, the row
+       counts, the length, n' and the result and write indices
+   * - Accumulators
+     - per element the carry-save sum and carry registers of the a·b, quotient
+       and q·n multipliers, the stage-3 a·b low word, T word and high sum, the
+       previous high sum, the carries, the q·n high word and the column output
+       word
+   * - Slot buffers
+     - a word of the modulus, both A stages, both rows of the B stage, the
+       result copies and both rows of the high and low result buffers, drawn
+       from the first 2 L + 2 words
+   * - Wrap FIFO
+     - a word of any of the six B, N and T macros, and the line, output and
+       pointer registers
+   * - Operand store
+     - a 72-bit word (data or code bit) of one of the two banks of the job's
+       context, drawn from the table entries and the regions a MODEXP or MODMUL
+       uses in the region map
+
+Classification
+--------------
+
+A flip is judged from the result bytes in memory, the completion record and
+the fault counters.
+
+* Escaped: a result byte was written that differs from the model, or the job
+  completed OK without the model's result. This is decided first, so a late
+  detection does not excuse a wrong result.
+* Caught: a detection before release, that is any fault counter other than
+  CNT_ECC_COR, a FAULT status or the RETRIED flag.
+* Hung: no detection and no completion within two watchdog bounds and the
+  span of the clean run. This is counted with the escapes.
+
+A caught flip whose job never completes is still caught, because nothing wrong
+was released, but the ring is stuck, so the driver prints a note for it.
+* Masked: no detection and the model's result written.
+
+A flip changes the result when the same job with the same flip, run again
+with the residue, range, length, verification, ECC and ALU detections and
+every watchdog expiry forced low from the bound module, writes a wrong result,
+writes no result, or does not complete within three times its clean span. The
+rerun is made for caught flips only, since without a detection both runs are
+the same. Escaped and hung flips change the result by definition, and masked
+ones do not. A rerun in which a fault counter still moves fails the campaign,
+because then the forcing did not reach every detection.
+
+The figure of merit is the number of caught result-changing flips over all
+result-changing flips, against the requirement of 99.9 %. The driver prints
+the outcomes per class, the result-changing count and the corrected ECC count,
+and one line per escaped or hung flip giving the point, bit, word, cycle and
+job. Every such line and a fraction below target is one failure.
+
+Running it
+----------
+
+* ``make test-faults`` runs 200 flips from seed ``harrier`` in two threads, on
+  lengths 2 and 3 with 32-bit exponents, and is part of ``make test``.
+* ``make faults`` runs 10,000 flips from seed ``merlin`` outside CI. The seed
+  and the count are ``FAULTS_SEED`` and ``FAULTS_FLIPS``, and the threads
+  ``FAULTS_JOBS``. A flip depends only on the seed and its index, so a shorter
+  run is a prefix of the full one, and ``--only N`` on the campaign binary
+  repeats flip N alone.
+
+Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
+store scrub before its job, and the top level simulates at about 2,000 cycles a
+second per thread on a shared machine. The short subset takes about 5 minutes,
+over its 3-minute aim, and the full campaign several hours with two threads.
+
+Most single-cycle flips are masked, because at s = 2 to 8 a product has 3 to 9
+rows, so most of the eight elements, and most buffer and FIFO words, hold no
+live value in a given cycle. Only the result-changing flips enter the figure.
+
+Results
+-------
+
+The full 10,000-flip run has not been made yet. Its first 800 flips (``make
+faults FAULTS_FLIPS=800``, seed ``merlin``, the retry in place) took 25
+minutes with two threads and gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Flips
+     - Caught
+     - Masked
+     - Escaped
+     - Hung
+     - Result-changing
+     - ECC corrected
+   * - Array
+     - 159
+     - 8
+     - 151
+     - 0
+     - 0
+     - 6
+     - 0
+   * - Accumulators
+     - 157
+     - 13
+     - 144
+     - 0
+     - 0
+     - 13
+     - 0
+   * - Slot buffers
+     - 174
+     - 3
+     - 171
+     - 0
+     - 0
+     - 3
+     - 0
+   * - Wrap FIFO
+     - 161
+     - 6
+     - 155
+     - 0
+     - 0
+     - 6
+     - 0
+   * - Operand store
+     - 149
+     - 0
+     - 149
+     - 0
+     - 0
+     - 0
+     - 9
+   * - All
+     - 800
+     - 30
+     - 770
+     - 0
+     - 0
+     - 28
+     - 9
+
+All 28 result-changing flips were caught (100 %). With so few result-changing
+flips this bounds the escape rate only loosely, and 99.9 % needs the full run.
+One caught flip (wrap FIFO read pointer, bit 4) raised a watchdog expiry but
+its job never completed, which leaves the ring stuck.
+
+The short subset finds only one result-changing flip in 200, so its fraction
+line checks little beyond the self-test and the absence of escapes.
+
+Exclusions
+----------
+
+* The residue accumulators, the length-check row counters and the detection
+  event registers that feed the residue check are not flipped. They are the
+  check itself, so a flip there can only raise a false detection.
+* Sequencer, DMA, ring and register-block state is outside the classes that
+  the requirement names.
+* CRT and MULTIEXP jobs are not in the pool because they are not built yet,
+  and neither is the retry, so a caught flip ends its job with a FAULT status.
+* A slot's result buffer is read for the store write after its residue has been
+  taken, so a flip there between the two is not seen by the residue check. The
+  campaign counts such flips as they fall.
+
 Planned cases
 =============
 
