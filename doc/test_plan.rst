@@ -105,8 +105,12 @@ result at or above 2N ends its job with FAULT_RANGE and fails the test. The arra
 unit test checks every product below 2N on its own.
 
 The ``watchdog`` cases hold one operand read far beyond the job's watchdog bound
-with WD_ALLOW at 0, and check FAULT_WATCHDOG, the fault counters, the FAULT
-interrupt bit and its clearing, and that the context is reused cleanly.
+with WD_ALLOW at 0. The expiry comes before the load has finished, so the job is
+retried with a new load. Where the memory holds that read again, the job ends
+with FAULT_WATCHDOG and RETRIED, two watchdog counts and one retry count. In
+``watchdog_once`` only the first read is held and the retry completes OK with
+RETRIED. Each case also checks the FAULT interrupt bit and its clearing, and
+that the context is reused cleanly.
 
 Array unit
 ==========

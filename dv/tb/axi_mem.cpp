@@ -143,8 +143,15 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
                   pins.arlock, pins.arcache, pins.arprot, pins.arqos, cycle);
     uint64_t first = pins.araddr & ~uint64_t(kBeatBytes - 1), end = first + uint64_t(pins.arlen + 1) * kBeatBytes;
     uint64_t extra = 0;
-    for (const auto& delay : delays_) {
-      if (first < delay.high && end > delay.low) extra = std::max(extra, delay.cycles);
+    for (auto it = delays_.begin(); it != delays_.end();) {
+      if (first < it->high && end > it->low) {
+        extra = std::max(extra, it->cycles);
+        if (it->bursts && --it->bursts == 0) {
+          it = delays_.erase(it);
+          continue;
+        }
+      }
+      ++it;
     }
     delayed_reads_ += extra != 0;
     reads_.push_back({first, pins.arlen + 1, cycle + latency + extra, 0, extra != 0});

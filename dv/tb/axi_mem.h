@@ -60,6 +60,7 @@ struct ErrorRange {
 struct ReadDelay {
   uint64_t low, high;
   uint64_t cycles;
+  unsigned bursts = 0;  // bursts it still holds, 0 for every burst
 };
 
 class MemListener {

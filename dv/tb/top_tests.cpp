@@ -1365,8 +1365,10 @@ uint64_t watchdog_bound(const Descriptor& d) {
 }
 
 // One operand read of a MODEXP is held back far past the job's watchdog bound
-// with WD_ALLOW at 0. The job must end with FAULT_WATCHDOG and no result, and
-// later jobs on the ring must run normally.
+// with WD_ALLOW at 0. The expiry restarts the job with a new load. When the
+// memory holds that read again the job ends with FAULT_WATCHDOG, RETRIED and
+// no result (attempts=2), and when it held only the first read the retry
+// completes OK with RETRIED (once=1). Later jobs on the ring must run normally.
 unsigned test_watchdog(const Case& c) {
   Bench bench(options(c));
   start(bench, 5, 5, false);  // ring CTRL.IE clear, so only FAULT can raise irq
@@ -1405,13 +1407,15 @@ unsigned test_watchdog(const Case& c) {
     bench.fail("stall=" + operand + " names no operand this job reads");
     return bench.error_count();
   }
+  // once=1 holds only the first attempt's read, so the retry completes OK
+  const bool once = c.get("once", 0);
   const uint64_t hold = bound + margin;
-  bench.mem().add_read_delay({held_addr, held_addr + held_length, hold});
+  bench.mem().add_read_delay({held_addr, held_addr + held_length, hold, once ? 1u : 0u});
   const uint64_t result_addr = d.ptr(D_PTR_RESULT);
   const std::vector<uint8_t> result_before = bench.mem().read_bytes(result_addr, 8ull * s);
 
   int id = bench.add_job(0, d, "stalled modexp");
-  bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
+  if (!once) bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
   bench.jobs()[id].expected_flags = attempts > 1 ? 1 : 0;  // RETRIED
   printf("    s=%u w=%u X_BITS=%u%s: watchdog bound %llu cycles, reads of %s held %llu cycles\n", s, spec.window,
          spec.x_bits, spec.r2n ? " R2N" : "", (unsigned long long)bound, operand.c_str(), (unsigned long long)hold);
@@ -1482,13 +1486,13 @@ unsigned test_watchdog(const Case& c) {
   if (job.cpl_aw_cycle <= bench.mem().last_delayed_beat())
     bench.fail("completion AW at cycle " + std::to_string(job.cpl_aw_cycle) + ", before the held read answered at " +
                std::to_string(bench.mem().last_delayed_beat()));
-  if (bench.mem().read_bytes(result_addr, 8ull * s) != result_before)
+  if (!once && bench.mem().read_bytes(result_addr, 8ull * s) != result_before)
     bench.fail("result bytes of the failed job changed in memory");
   printf("    completion %s after %u cycles, held read answered at cycle %llu, completion AW at %llu\n",
          status_name(job.record.status), job.record.cycles, (unsigned long long)bench.mem().last_delayed_beat(),
          (unsigned long long)job.cpl_aw_cycle);
   for (unsigned attempt = 1; attempt < attempts; attempt++) {
-    bench.expect_fault(R_CNT_WDOG);
+    if (!once) bench.expect_fault(R_CNT_WDOG);
     bench.expect_fault(R_CNT_RETRY);
   }
   while (bench.host_busy()) bench.tick();
