@@ -100,6 +100,8 @@ struct JobSpec {
 };
 
 JobSpec long_job(std::mt19937_64& rng, unsigned s, unsigned x_bits);
+Descriptor random_any(Bench& bench, Placer& placer, unsigned s_min, unsigned s_max, unsigned x_max,
+                      std::string* label);
 
 // Writes the operands to memory and builds the descriptor.
 Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec) {
@@ -272,6 +274,9 @@ unsigned finish(Bench& bench, bool ran) {
   return bench.error_count();
 }
 
+// Runs every job to its completion within the allowance, then the end checks
+unsigned run_and_finish(Bench& bench) { return finish(bench, bench.run_jobs(allowance(bench))); }
+
 void start(Bench& bench, unsigned sq_log2 = 5, unsigned cq_log2 = 5, bool irq_enable = true) {
   bench.reset(8);
   RingSetup ring;
@@ -285,6 +290,44 @@ void start(Bench& bench, unsigned sq_log2 = 5, unsigned cq_log2 = 5, bool irq_en
 }
 
 BigNum all_ones(unsigned bits) { return BigNum::sub(BigNum::power_of_two(bits), BigNum(1)); }
+
+// Ring r at its own bases, 64 KB apart
+RingSetup ring_at(unsigned ring) {
+  RingSetup setup;
+  setup.sq_base = kSqBase + 0x10000ull * ring;
+  setup.cq_base = kCqBase + 0x10000ull * ring;
+  return setup;
+}
+
+// Rings 0 to count - 1 with their class chosen per ring
+void setup_rings(Bench& bench, unsigned count, const std::function<bool(unsigned)>& high = nullptr) {
+  for (unsigned ring = 0; ring < count; ring++) {
+    RingSetup setup = ring_at(ring);
+    setup.high = high && high(ring);
+    bench.setup_ring(ring, setup);
+  }
+}
+
+// Ring sizes, classes and, with draw_irq, interrupt enables from the seed
+void setup_random_rings(Bench& bench, unsigned count, bool draw_irq) {
+  std::mt19937_64& rng = bench.rng();
+  for (unsigned ring = 0; ring < count; ring++) {
+    RingSetup setup = ring_at(ring);
+    setup.sq_log2 = 1 + unsigned(rng() % 4);
+    setup.cq_log2 = 1 + unsigned(rng() % 4);
+    setup.high = rng() % 2;
+    if (draw_irq) setup.irq_enable = rng() % 2;
+    bench.setup_ring(ring, setup);
+  }
+}
+
+// Every job is in its submission ring and the scrub has ended, so the first
+// pick after ENABLE sees every ring with work.
+void wait_filled(Bench& bench) {
+  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  bench.ticks(200);
+}
 
 // Exponent of x_bits bits whose top window is not the last table entry
 BigNum top_window_differs(unsigned x_bits, unsigned w, std::mt19937_64& rng) {
@@ -491,8 +534,7 @@ unsigned test_modmul(const Case& c) {
       bench.add_job(0, build(bench, placer, spec), "modmul s=" + std::to_string(s) + " #" + std::to_string(index++));
     }
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // Operands and results at every byte alignment mod 16
@@ -519,8 +561,7 @@ unsigned test_align(const Case& c) {
     spec.r2n = align % 2;
     bench.add_job(0, build(bench, placer, spec), opcode + " align=" + std::to_string(align));
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // ARGUMENT CHECKS
@@ -636,8 +677,7 @@ unsigned test_args(const Case& c) {
     add(spec, same, "N = 3");
   }
   add(good(OP_MODEXP), same, "clean at the end");
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // BUS ERRORS
@@ -724,8 +764,7 @@ unsigned test_bus_errors(const Case& c) {
   bench.add_job(0, build(bench, placer, spec_for(OP_MODEXP)), "descriptor read DECERR");
   bench.add_job(0, build(bench, placer, spec_for(OP_MODEXP)), "clean after descriptor error");
 
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // TIMING EQUALITY
@@ -961,8 +1000,7 @@ unsigned test_reset(const Case& c) {
   mul.opcode = OP_MODMUL;
   mul.b = BigNum::random_below(mul.n, rng);
   bench.add_job(0, build(bench, placer, mul), "after reset modmul");
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // RANDOM MIX
@@ -992,8 +1030,9 @@ JobSpec random_spec(std::mt19937_64& rng, unsigned s_min, unsigned s_max, unsign
   return spec;
 }
 
-// Random MODEXP and MODMUL jobs over several rings: sizes, windows, exponent
-// lengths, special values, R2N and alignments drawn from the seed.
+// Random jobs over several rings: sizes, windows, exponent lengths, special
+// values, R2N and alignments drawn from the seed. MODEXP and MODMUL only, or
+// every opcode with FOLD now and then (types=all).
 unsigned test_random(const Case& c) {
   Bench bench(options(c));
   bench.reset(8);
@@ -1003,18 +1042,17 @@ unsigned test_random(const Case& c) {
   const long count = c.get("jobs", 20);
   const unsigned s_min = unsigned(c.get("smin", 1)), s_max = unsigned(c.get("smax", 8));
   const unsigned x_max = unsigned(c.get("xmax", 512));
-  for (unsigned ring = 0; ring < rings; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    setup.sq_log2 = 1 + unsigned(rng() % 4);
-    setup.cq_log2 = 1 + unsigned(rng() % 4);
-    setup.high = rng() % 2;
-    setup.irq_enable = rng() % 2;
-    bench.setup_ring(ring, setup);
-  }
+  setup_random_rings(bench, rings, true);
   bench.enable(true);
+  const bool all_types = c.text("types", "modexp,modmul") == "all";
   for (long i = 0; i < count; i++) {
+    if (all_types) {
+      std::string what;
+      Descriptor d = random_any(bench, placer, s_min, s_max, x_max, &what);
+      unsigned ring = unsigned(rng() % rings);
+      bench.add_job(ring, d, "random #" + std::to_string(i) + " ring " + std::to_string(ring) + " " + what);
+      continue;
+    }
     JobSpec spec = random_spec(rng, s_min, s_max, x_max);
     unsigned ring = unsigned(rng() % rings);
     char label[96];
@@ -1040,8 +1078,7 @@ unsigned test_random(const Case& c) {
     bench.run_until([] { return false; }, 2000);
     bench.enable(true);
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // Block resets at random points of random traffic on several rings
@@ -1053,15 +1090,7 @@ unsigned test_reset_random(const Case& c) {
   const long rounds = c.get("rounds", 4);
   for (long round = 0; round <= rounds && !bench.stuck(); round++) {
     unsigned rings = 1 + unsigned(rng() % 4);
-    for (unsigned ring = 0; ring < rings; ring++) {
-      RingSetup setup;
-      setup.sq_base = kSqBase + 0x10000ull * ring;
-      setup.cq_base = kCqBase + 0x10000ull * ring;
-      setup.sq_log2 = 1 + unsigned(rng() % 4);
-      setup.cq_log2 = 1 + unsigned(rng() % 4);
-      setup.high = rng() % 2;
-      bench.setup_ring(ring, setup);
-    }
+    setup_random_rings(bench, rings, false);
     bench.enable(true);
     for (int i = 0; i < 8; i++) {
       unsigned ring = unsigned(rng() % rings);
@@ -1082,8 +1111,7 @@ unsigned test_reset_random(const Case& c) {
     if (bench.reg_read(R_INT_STATUS)) bench.fail("INT_STATUS not 0 after reset");
     if (bench.reg_read(R_STATUS) & 2) bench.fail("INIT_DONE set right after reset");
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // ARRAY UTILIZATION
@@ -1101,12 +1129,7 @@ unsigned test_utilization(const Case& c) {
   const unsigned x_bits = unsigned(c.get("xbits", 64 * s));
   const long per_ring = c.get("jobs", 2);
   const unsigned num_pe = unsigned(c.get("num_pe", 8));
-  for (unsigned ring = 0; ring < 4; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    bench.setup_ring(ring, setup);
-  }
+  setup_rings(bench, 4);
   for (long i = 0; i < per_ring; i++) {
     for (unsigned ring = 0; ring < 4; ring++) {
       JobSpec spec = long_job(rng, s, x_bits);
@@ -1114,8 +1137,7 @@ unsigned test_utilization(const Case& c) {
       bench.add_job(ring, build(bench, placer, spec), "ring " + std::to_string(ring) + " job " + std::to_string(i));
     }
   }
-  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
-  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  wait_filled(bench);
   uint32_t busy_start = bench.reg_read(R_BUSY_LO);
   uint64_t cycle_start = bench.cycle();
   bench.enable(true);
@@ -1145,9 +1167,7 @@ unsigned test_rings(const Case& c) {
   const unsigned rings = unsigned(c.get("rings", 4));
   const long per_ring = c.get("jobs", 3);
   for (unsigned ring = 0; ring < rings; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
+    RingSetup setup = ring_at(ring);
     setup.sq_log2 = 2 + ring % 3;
     setup.cq_log2 = 2 + (ring + 1) % 3;
     setup.high = ring % 2;
@@ -1172,8 +1192,7 @@ unsigned test_rings(const Case& c) {
     }
   }
   bench.enable(true);
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // PRIORITY CLASSES
@@ -1186,13 +1205,7 @@ unsigned test_priority(const Case& c) {
   Placer placer(bench);
   std::mt19937_64& rng = bench.rng();
   const long per_ring = c.get("jobs", 2);
-  for (unsigned ring = 0; ring < 8; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    setup.high = ring >= 4;
-    bench.setup_ring(ring, setup);
-  }
+  setup_rings(bench, 8, [&](unsigned ring) { return ring >= 4; });
   for (long i = 0; i < per_ring; i++) {
     for (unsigned ring = 0; ring < 8; ring++) {
       JobSpec spec;
@@ -1205,9 +1218,7 @@ unsigned test_priority(const Case& c) {
       bench.add_job(ring, build(bench, placer, spec), "ring " + std::to_string(ring) + " job " + std::to_string(i));
     }
   }
-  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
-  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
-  bench.ticks(200);  // last doorbells settle
+  wait_filled(bench);
   bench.enable(true);
   bool ran = bench.run_jobs(allowance(bench));
 
@@ -1267,8 +1278,7 @@ unsigned test_abort(const Case& c) {
   // the ring works again once software enables it
   bench.set_ring_enable(0, true);
   bench.add_job(0, build(bench, placer, long_job(rng, 3, 100)), "after the command");
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // Commands at random points of random jobs: in the loads, the products, the
@@ -1316,8 +1326,7 @@ unsigned test_abort_random(const Case& c) {
     bench.set_ring_enable(0, true);
   }
   bench.add_job(0, build(bench, placer, long_job(rng, 3, 100)), "after the commands");
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // Completion write error halts the ring until CMD.RESET.
@@ -1338,8 +1347,7 @@ unsigned test_cq_error(const Case& c) {
   bench.wait_reset_done(0, 50000);
   bench.set_ring_enable(0, true);
   for (int i = 0; i < 2; i++) bench.add_job(0, build(bench, placer, long_job(rng, 2, 40)), "after ring reset #" + std::to_string(i));
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 
@@ -1520,8 +1528,7 @@ unsigned test_watchdog(const Case& c) {
     }
     bench.add_job(0, build(bench, placer, next), "after the expiry #" + std::to_string(i));
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // CRT
@@ -1587,8 +1594,7 @@ unsigned test_crt(const Case& c) {
       index++;
     }
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // CRT argument checks in their order, bus errors in the middle of key loads
@@ -1693,8 +1699,7 @@ unsigned test_crt_args(const Case& c) {
     spec.c = spec.key.n;
   });
   value("clean at the end", none_spec);
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // Key parts that do not belong together fail the verification in both
@@ -1725,8 +1730,7 @@ unsigned test_crt_verify(const Case& c) {
   // mod p gives a wrong m_p for any c other than 0, and the check catches it.
   add("R2 mod p off by one", [](CrtSpec& spec) { spec.wrong_r2p = true; }, ST_FAULT_VERIFY);
   add("clean", [](CrtSpec&) {}, -1);
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // RSA-2048 and RSA-4096 CRT targets with e = 65537, w = 5 and the 100-cycle
@@ -1839,8 +1843,7 @@ unsigned test_multiexp(const Case& c) {
       index++;
     }
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // FOLD
@@ -1952,8 +1955,7 @@ unsigned test_fold(const Case& c) {
     spec.window = 5;
     if (c.get("special", 0) > 1) bench.add_job(0, build(bench, placer, spec), "fold N=2^4096-17 A=N-5 X all ones w=5");
   }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
+  return run_and_finish(bench);
 }
 
 // SHARED ARRAY
@@ -1970,13 +1972,7 @@ unsigned test_share(const Case& c) {
   const unsigned big_x = unsigned(c.get("bigx", 512)), small_x = unsigned(c.get("smallx", 256));
   const long small_jobs = c.get("jobs", 8);
   const long r2n = c.get("r2n", 1);
-  for (unsigned ring = 0; ring < 2; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    setup.high = ring == 1 && c.get("high", 0);
-    bench.setup_ring(ring, setup);
-  }
+  setup_rings(bench, 2, [&](unsigned ring) { return ring == 1 && c.get("high", 0); });
   JobSpec big = long_job(rng, big_s, big_x);
   big.window = 5;
   big.r2n = r2n;
@@ -1988,9 +1984,7 @@ unsigned test_share(const Case& c) {
     bench.add_job(1, build(bench, placer, small),
                   "shared array: " + std::to_string(64 * small_s) + "-bit MODEXP #" + std::to_string(i));
   }
-  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
-  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
-  bench.ticks(200);
+  wait_filled(bench);
   bench.enable(true);
   bool ran = bench.run_jobs(allowance(bench));
 
@@ -2016,12 +2010,7 @@ unsigned test_fold_mix(const Case& c) {
   const unsigned s = unsigned(c.get("s", 8));
   const unsigned x_bits = unsigned(c.get("xbits", 256));
   const long rounds = c.get("jobs", 2);
-  for (unsigned ring = 0; ring < 3; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    bench.setup_ring(ring, setup);
-  }
+  setup_rings(bench, 3);
   std::vector<int> ids;
   for (long round = 0; round < rounds; round++) {
     for (unsigned ring = 0; ring < 2; ring++) {
@@ -2047,9 +2036,7 @@ unsigned test_fold_mix(const Case& c) {
     plain.window = 5;
     ids.push_back(bench.add_job(2, build(bench, placer, plain), "fold mix ring 2 R2 absent #" + std::to_string(round)));
   }
-  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
-  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
-  bench.ticks(200);
+  wait_filled(bench);
   bench.enable(true);
   bool ran = bench.run_jobs(allowance(bench));
 
@@ -2120,36 +2107,6 @@ Descriptor random_any(Bench& bench, Placer& placer, unsigned s_min, unsigned s_m
   return build(bench, placer, spec);
 }
 
-// Random jobs of every opcode over several rings, with backpressure
-unsigned test_random_all(const Case& c) {
-  Bench bench(options(c));
-  bench.reset(8);
-  Placer placer(bench);
-  std::mt19937_64& rng = bench.rng();
-  const unsigned rings = unsigned(c.get("rings", 4));
-  const long count = c.get("jobs", 20);
-  const unsigned s_min = unsigned(c.get("smin", 1)), s_max = unsigned(c.get("smax", 8));
-  const unsigned x_max = unsigned(c.get("xmax", 256));
-  for (unsigned ring = 0; ring < rings; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    setup.sq_log2 = 1 + unsigned(rng() % 4);
-    setup.cq_log2 = 1 + unsigned(rng() % 4);
-    setup.high = rng() % 2;
-    setup.irq_enable = rng() % 2;
-    bench.setup_ring(ring, setup);
-  }
-  bench.enable(true);
-  for (long i = 0; i < count; i++) {
-    std::string what;
-    Descriptor d = random_any(bench, placer, s_min, s_max, x_max, &what);
-    unsigned ring = unsigned(rng() % rings);
-    bench.add_job(ring, d, "random #" + std::to_string(i) + " ring " + std::to_string(ring) + " " + what);
-  }
-  bool ran = bench.run_jobs(allowance(bench));
-  return finish(bench, ran);
-}
 
 // FOUR RINGS OF CRT JOBS
 
@@ -2167,13 +2124,7 @@ unsigned test_crt_rings(const Case& c) {
   const long per_ring = c.get("jobs", 2);
   const unsigned high_rings = unsigned(c.get("high", 3));
   const unsigned num_pe = unsigned(c.get("num_pe", 8));
-  for (unsigned ring = 0; ring < 4; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
-    setup.high = ring < high_rings;
-    bench.setup_ring(ring, setup);
-  }
+  setup_rings(bench, 4, [&](unsigned ring) { return ring < high_rings; });
   // the high-class rings get two jobs more, so they stay full while the low ring runs
   const long high_extra = high_rings > 0 && high_rings < 4 ? 2 : 0;
   for (long i = 0; i < per_ring + high_extra; i++) {
@@ -2186,9 +2137,7 @@ unsigned test_crt_rings(const Case& c) {
                         std::to_string(bits) + " #" + std::to_string(i));
     }
   }
-  bench.run_until([&] { return bench.backlog_empty(); }, 20000);
-  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
-  bench.ticks(200);
+  wait_filled(bench);
   uint32_t busy_start = bench.reg_read(R_BUSY_LO);
   bench.enable(true);
   bool ran = bench.run_jobs(allowance(bench));
@@ -2246,6 +2195,5 @@ void register_top_tests() {
   test_registry()["fold"] = test_fold;
   test_registry()["share"] = test_share;
   test_registry()["fold_mix"] = test_fold_mix;
-  test_registry()["random_all"] = test_random_all;
   test_registry()["crt_rings"] = test_crt_rings;
 }
