@@ -71,7 +71,8 @@ Units
      - Context pool and scrub, watchdogs, detection collection, result release, retry
 
 All shared constants are in ``rtl/ozp_defs.vh``. The top level ``ozp_pka`` only
-instantiates and connects the units. RAMs sit behind ``ozp_ram_sp``.
+instantiates and connects the units. RAMs sit behind ``ozp_ram_sp`` and
+``ozp_ram_2p`` (see Memories).
 
 Numbers
 =======
@@ -203,8 +204,12 @@ The context bits of x, y, m and dst are replaced by ``ctx``.
 ``alu_rsp_valid`` pulses when the operation has ended and its store writes have
 been accepted, with ``alu_rsp_flags`` and ``alu_rsp_det``. The detection bit is
 set when the residue check of a written result fails, when a FOLD result is out
-of range, and for an undefined ``op``. A result with ``alu_rsp_det`` set must not
-be used. Every operation takes a time that depends only on ``op``, ``len`` and
+of range, and for an undefined ``op`` or a ``len`` outside the operation's range
+in the cycle table below. The last two are answered two cycles after the
+handshake without any store access. ``alu_rsp_det_range`` is set with it when
+the detection is the FOLD range check and the residue check passed, so the fault
+manager reports FAULT_RANGE for it and FAULT_RESIDUE for every other ALU
+detection. A result with ``alu_rsp_det`` set must not be used. Every operation takes a time that depends only on ``op``, ``len`` and
 ``arg``, apart from store arbitration, never on the operand values.
 
 After an operation that writes a result, the working buffer and the operand
@@ -259,7 +264,7 @@ FOLD takes M = 2^k − c, and k must be below 64 ``len`` for 2M to fit the
 result. The range check of FOLD fails when the three-fold value is not below 2M
 or has a bit at or above 64 ``len``, when the first fold leaves a bit at or above
 64(``len`` + 1), and when Y[0] ≥ 2^32 or Y[1] ≥ 2^14. A range failure is reported
-on ``alu_rsp_det`` like a residue failure, and the result must not be used.
+on ``alu_rsp_det`` with ``alu_rsp_det_range``, and the result must not be used.
 
 Lengths and cycle counts
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -622,35 +627,206 @@ MULTIEXP keeps its joint table of up to 16 entries of L words in bank 1 at
 accumulator at 0x430 of bank 0 and a plain product of 2 L words at 0x680 of
 bank 0.
 
+Memories
+========
+
+Every RAM sits behind one of two wrappers. A memory of 4,096 bits or fewer
+is built from flops. Anything larger is built from ASAP7 macros, because the
+layout flow refuses a flop memory above 4,096 bits. A larger shape that has no
+macro mapping stops elaboration in Verilator, slang and Yosys.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Ports
+     - Macro
+     - Mapping above 4,096 bits
+   * - ``ozp_ram_sp``
+     - one port, read or write
+     - ``fakeram7_2048x39``
+     - 2,048 words deep and up to 78 bits wide, two macros side by side
+   * - ``ozp_ram_2p``
+     - one write port, one read port
+     - ``fakeregfile_128x64``
+     - 32 bits wide or more, macros in rows of 128 words and columns of 64 bits
+
+``ozp_ram_2p`` behaves the same with macros and with flops:
+
+* Read data is registered. It is valid in the cycle after ``rd_en`` and holds
+  until the next read.
+* A read of the word written in the same cycle returns the old word.
+* Addresses at or above ``DEPTH`` are not allowed on an enabled port.
+
+In the macro mapping the read data comes straight from the macro's output
+register. With several rows, the row of the last read is kept in a register
+that selects the output, so each row reads only when addressed. The write
+mask is tied to all ones. The two macro clocks (``rclk`` and ``wclk``) are both
+``clk``. The macro's Liberty and LEF views say nothing about a read of the
+word being written, or about the output while no read is made. The old-word
+rule and the hold are what the project's model of the macro does, and a
+silicon macro would have to match both. No user relies on the hold (the array
+unit test and the top-level test pass with garbage on the macro output between
+reads). Only the slots' result copy for A words (``u_result_a``) reads the
+word being written, about 116,000 times in the top-level test, and that test
+passes with the old word and with the new word. The bound
+checker ``ozp_ram_2p_chk`` compares every read with a shadow copy, which
+covers the old-word rule, the hold, and the address range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Shape
+     - Macros
+   * - Operand store bank (8)
+     - ``ozp_opstore_bank``
+     - 2,048 × 72
+     - 2 ``fakeram7_2048x39`` each
+   * - Slot modulus and result copies (3 per slot)
+     - ``ozp_mont_slot``
+     - 128 × 64
+     - 1 each
+   * - Slot A stage (2 per slot)
+     - ``ozp_mont_slot``
+     - 128 × 64
+     - 1 each
+   * - Slot B stage and store-writer results (3 per slot)
+     - ``ozp_mont_slot``
+     - 256 × 64
+     - 2 each
+   * - Wrap FIFO B and N
+     - ``ozp_mont_wrap``
+     - 256 × 128
+     - 4
+   * - Wrap FIFO T
+     - ``ozp_mont_wrap``
+     - 256 × 64
+     - 2
+   * - ALU working buffer
+     - ``ozp_aux_alu``
+     - 130 × 64
+     - 2
+
+This is 16 ``fakeram7_2048x39`` and 30 ``fakeregfile_128x64`` macros. The DMA
+result staging buffer (64 × 64, a shift register drained from its head) and
+every FIFO stay as flops at 4,096 bits or fewer.
+
 Montgomery array
 ================
 
 The array is a ring of ``NUM_PE`` processing elements. Each computes one row of
 word-level CIOS multiplication, T = (T + a_i·B + q_i·N) / 2^64, one column per
 cycle. Rows of a product go to successive elements, and row i+1 starts in the
-next element as soon as row i has produced its lowest output word. T, B and N
-words travel with the row. The last element's output returns to element 0
-through a wrap FIFO sized for two rows of the largest product.
+next element as soon as row i has produced its lowest output word. The B and N
+words of a column travel with it as a beat, and its T word follows the beat by
+two cycles. The last element's output returns to element 0 through the wrap,
+which holds a FIFO sized for two rows of the largest product.
 
-* Each element has two 64 × 64 multipliers (a_i·b_j and q_i·n_j), each sixteen
-  pipelined 16 × 16 tiles with carry-save accumulation, a quotient multiplier
-  for q_i = (t_0 + a_i·b_0)·n' mod 2^64, and one 64-bit carry-propagate adder.
-  Because q_i·n_0 and q_i·n_1 must be formed in the same cycle while the a·b
-  multiplier has no spare cycle, the quotient multiplier is a full sixteen-tile
-  unit that also forms q_i·n_0 (48 tiles per element). Each slot adds a ten-tile
-  low-half multiplier for b_0·n' and a_i·(b_0·n').
-* The row-to-row skew D is 4 cycles: tiles for t_0·n', compress and add to
-  q_i, tiles for q_i·n_0 and q_i·n_1 on both multipliers, compress and add to
-  the next lowest word. The a_i·b_j products do not depend on q and are computed
-  ahead.
-* One chain alone advances one row every max(D, L/8) cycles for eight
-  elements.
-* Row 0 of a product starts from T = 0, so its quotient (a_0·b_0 mod 2^64)·n'
-  is formed in the element. When the chain has L ≥ ``NUM_PE``, the first row of
-  a product starts on the element after the previous product's last row, fed by
-  the slot, and the ring entry leaves six idle cycles where such a row would
-  otherwise collide with a re-entering row. Two chains interleave row by row and fill the elements when
-  8 D ≤ L_0 + L_1.
+Processing element
+------------------
+
+Every multiplier in an element is a 64 × 64 unit whose sixteen 16 × 16 tiles
+are reduced in one carry-save tree and registered as a sum and carry pair, so
+a product costs one cycle and no carry-propagate adder. An element has three
+full units (a_i·b_j, the quotient unit and q_i·n_j) and two low-half units. The
+quotient is formed in the element as
+
+  q_i = t_0·n' + s·n' + c·n' mod 2^64,
+
+where s + c is a_i·b_0 in carry-save form, so the slot only supplies the A
+word of each row and the T word goes straight into a multiplier. The quotient
+unit also forms q_i·n_0 two cycles later, because q_i·n_0 and q_i·n_1 are
+needed in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work for a beat
+   * - 0
+     - Row start, A word picked from the slot's parameter queue (or the B word
+       of column 0 for a squaring), beat registered
+   * - 1
+     - a_i·b_j
+   * - 2
+     - T word arrives. t_0·n' and the two low-half units for column 0. Low and
+       high halves of a_i·b_j resolved
+   * - 3
+     - q_i from six carry-save words. Column pre-sum t_j + a_i·b_j + high part
+       of the column before. q_i·n_j
+   * - 4
+     - Column add, T word out two cycles after the beat
+
+* The row-to-row skew D is 4 cycles. The loop runs from the T word through
+  t_0·n', the quotient add, q_i·n_0 and q_i·n_1, and the column add of column 1,
+  which is the next row's T word. The a_i·b_j products do not depend on q.
+* Column 0 sums to zero modulo 2^64 in Montgomery mode, so only its carry is
+  needed. It is t_0 + a_i·b_0 being nonzero, plus the carry between the low
+  halves of the q_i·n_0 sum and carry words.
+* The last word of a row is added in the cycle of the next row's column 0,
+  which leaves no stage unused at the row boundary. An element takes the first
+  beat of its next row in the cycle after the last beat of its current one.
+* Each element keeps a two-entry parameter queue per slot (A word, plain,
+  result and parity flags, row index). A row that starts without parameters,
+  or one of a flushed slot, is marked as a result row and leaves the ring at
+  the next element.
+* Every beat input is registered before it meets a multiplier, and only the T
+  word enters one directly. That is the element's only input path through a
+  multiplier.
+
+Row order and the wrap
+----------------------
+
+A row from the last element goes on to element 0 as soon as element 0 is free.
+The wrap keeps a count of the cycles that element 0 is already committed for
+(beats plus one idle cycle after a row of two words, because the quotient unit
+is used twice per row two cycles apart).
+
+* A row that finds element 0 free, or free within two cycles, passes through
+  a two-stage delay line with its T words. A longer wait goes through the FIFO,
+  whose read takes three cycles, and the pick is timed so that the row enters
+  as soon as element 0 is free.
+* Queued rows and the slots' first rows are picked in round robin.
+* Rows wait only at the entry to element 0. Between elements a row never
+  waits.
+* Each FIFO entry keeps its beat's slot, first and last flags, and a queued
+  row is issued beat by beat with them. A row that a fault has cut short gets
+  its last flag when the next row starts or the beats stop. A fault in one
+  slot's row therefore never moves beats of the other slot, and the per-slot
+  beat counts that hold a flushed slot always return to zero.
+
+One chain alone advances one row every max(D, L/8) cycles for eight elements,
+and a product boundary adds at most four cycles. Two chains interleave row by
+row and fill the elements when 8 D ≤ L_0 + L_1.
+
+Chained products
+----------------
+
+A product whose B operand is the previous result starts without a drain.
+
+* When the chain has L ≥ ``NUM_PE`` and the previous product's last row runs on
+  an element other than the last one, row 0 starts on the next element and
+  takes the result words of that element as its B stream, with T = 0. It
+  starts two cycles after where a further row of the previous product would
+  have started, because the result word leaves the element two cycles after
+  its beat. This shift is the only cost of a product boundary.
+* The slot arms such a row by pushing its parameters to that element before
+  the previous result begins, and the array starts it with result word 0. A
+  row that cannot be armed in time enters at element 0 instead, fed by the
+  slot from its result buffer once the previous result has begun.
+* The rows after row 0 in that round run two cycles late as well. The next row
+  to enter element 0 after such a round therefore waits two more cycles,
+  unless its own round shifts at the same element or an earlier one, so that
+  it never meets the shifted row.
+* A squaring takes a_0 from the B stream, and the following A words from the
+  result tap as they arrive, or from the slot's result buffer when the row
+  parameters are behind.
+
+Slot buffers and checks
+-----------------------
+
 * Each slot has a modulus buffer, a result buffer of 130 words, double-buffered
   A and B stages, and n'.
 * Residue check: per product the slot accumulates residues mod 2^16 − 1 of A, B,
@@ -682,7 +858,7 @@ result from the buffer to the store in a write pass.
   pass copies, so the choice costs no time.
 * RDBL runs ``arg`` + 1 passes over M, each one doubling of the value held in
   the buffer. NPRIME runs five Newton steps x ← x(2 − M[0]·x) on the multiplier.
-* FPREP keeps, per word of M, its bit length and whether its low bits are all
+* FPREP (``ozp_alu_fprep``) keeps, per word of M, its bit length and whether its low bits are all
   ones, and over the pass the top nonzero word and the run of all-ones words
   below it. c, k and FOLDOK follow in three register stages during the drain,
   and c and k are written to buffer words 0 and 1.
@@ -809,15 +985,17 @@ word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
 number of L_h-word chunks of c. Let K_g = ceil(s_q / L_p), the number of chunks
 of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 
-1. Load p, q, dp, dq, qinv (L_p or L_q words), N and c (L_N words), e
-   (ceil(E_BITS / 64) words) and each R² whose flag is set.
+1. Load p, q and qinv (L_p or L_q words), dp and dq (s_p and s_q words), N
+   and c (L_N words), e (ceil(E_BITS / 64) words) and each R² whose flag is
+   set.
 2. Checks, all of them every time: CHECK N, p and q (len s, s_p, s_q), CHECK
    dp and dq (len s_p, s_q), CHECK e (arg E_BITS mod 64), CMP c < N (len L_N).
    Then NPRIME of p, q and N.
-3. For p and then q, with its R² flag clear: RDBL into 0x380 with arg
-   128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB into
-   RSQ. R² mod p must be below p for the Horner products.
-4. Horner steps for p and then q, giving c·R mod h in table entry 1. The first
+3. Steps 3 and 4 run for p and then for q. With the half's R² flag clear:
+   RDBL into 0x380 with arg 128 + t_h, a chain of m_h = 6 + v_h squarings
+   into 0x3c0, and FINSUB into RSQ. R² mod h must be below h for the Horner
+   products.
+4. Horner steps, giving c·R mod h in table entry 1. The first
    chain is M(c_top, R²). Each later chunk j, from the top down, is a chain of
    M(R², acc) into X and M(c_j, R²) into Y, followed by RADD X + Y. The last
    step writes entry 1. Every chunk is below R and R² below h, so each product
@@ -895,7 +1073,7 @@ The sequencer gives the fault manager this bound at the job's start. It counts
 every product as if each of its rows shared the array with a 65-word row of the
 other slot, serialised on one element:
 
-  bound = Σ P_L·L·(L + 73) + (A_n + D_n)·8(L_N + 8) + 512 C + 4 W_io + 4096
+  bound = Σ P_L·L·(L + 73) + (A_n + D_n)·(32 L_N + 256) + 512 C + 4 W_io + 4096
 
 The sum runs over the product lengths of the job, P_L being the products of
 length L (for CRT, L_p, L_q, L_N and one plain product of length L_b). A_n is
@@ -908,7 +1086,9 @@ one per product with FOLD) and W_io the words loaded plus the s words of the
 result. The two halves of a CRT job are counted as if they ran one after the
 other. The fault manager adds WD_ALLOW for every AXI burst of the job. The count
 runs only while the context has work outstanding and none of its chains waits
-for a slot, and it stops while it waits for an ALU grant.
+for a slot, and it stops while it waits for an ALU grant. The ALU term covers
+the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after it and
+a five-cycle bank wait on each of its store accesses.
 
 Budgets
 =======

@@ -122,6 +122,149 @@ range detection. It prints the row-to-row skew, the cycles per product against
 L·max(4, L/8), and the busy fraction of two interleaved 17-word chains and of
 one 33-word chain.
 
+Fault injection
+===============
+
+Faults are injected by ``dv/sva/ozp_fault_inject.sv``, a test module bound
+into ``ozp_pka`` next to the checkers. The testbench steers it through DPI in
+every cycle, and nothing in the design is switched or changed for it. A
+register fault is a ``force`` of the inverted bits followed at once by a
+``release``, in the low half of the clock. The register therefore holds the
+wrong value for the rest of that cycle, and its own next-state logic takes over
+at the next edge, as after a real upset. A store fault is written into the word
+of the SRAM macro model, because a macro has no register to force. The same
+module reports what the tests need to aim a fault and judge it: the job
+hand-off with its context and tag, load responses, array detections, slot
+flushes, double-bit errors, ``fm_stop``, ``init_done`` and the first AR after
+reset. It also reads every store word for the scrub checks.
+
+The cases are in ``dv/tests/cases/fault.list`` and run with ``make test-top``.
+
+Injection points
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Register (under ``u_mont_array``)
+     - Bits
+     - Used by
+   * - 0, 1
+     - ``g_slot[i].u_slot.u_issue.pushed_rows_reg`` (row parameters pushed, 0 to L)
+     - 7
+     - ``fault_row_count``
+   * - 2, 3
+     - ``g_slot[i].u_slot.u_issue.rd_rows_reg``
+     - 7
+     - probes
+   * - 4, 5
+     - ``g_pe[i].u_pe.high3_reg`` (high column sum, stage 3)
+     - 65
+     - ``fault_residue``
+   * - 6
+     - ``u_wrap.run_active_reg``
+     - 1
+     - ``fault_lost_row_wrap``
+   * - 7
+     - ``u_wrap.run_left_reg``
+     - 7
+     - probes
+   * - 8, 9
+     - ``g_pe[i].u_pe.meta_reg[1]`` (bit 0 beat valid, bit 1 slot)
+     - 6
+     - ``fault_lost_row_pe``
+   * - 10, 11
+     - ``g_pe[i].u_pe.q_reg`` (row quotient)
+     - 64
+     - ``fault_residue`` with ``reg=quotient``
+   * - 12, 13
+     - ``g_pe[i].u_pe.word_reg``
+     - 64
+     - ``fault_residue`` with ``reg=word``
+   * - 14
+     - ``u_wrap.cut_active_reg``
+     - 1
+     - probes
+   * - 15 to 22
+     - ``g_pe[i].u_pe.result_row_reg``, polled with ``row1_reg``
+     - 1
+     - probes
+   * - 23
+     - all eight ``result_row_reg`` at once
+     - 8
+     - ``fault_last_row``
+   * - 24, 25
+     - ``g_slot[i].u_slot.u_check.rows_reg[0]`` and ``[1]`` (length-check row counters)
+     - 7
+     - ``fault_length_check``
+
+Store words are addressed by context, half and word. Half *h* of context *c* is
+``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
+macro pair ``u_macro_lo`` and ``u_macro_hi``.
+
+Cases
+-----
+
+Every case runs the fault through the top-level bench, so every result that
+reaches memory is compared with the model, and a faulted job must leave its
+result bytes untouched unless it completes OK. A transient fault must give the
+outcome of the interface note: the job is retried once and completes OK with
+RETRIED, and CNT_RETRY counts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Fault
+     - What is checked
+   * - ``fault_row_count``
+     - ``pushed_rows_reg`` of the job's slot flipped from 32 to 33 in a 2,048-bit MODEXP (w = 5)
+     - an array detection or a watchdog expiry, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle
+   * - ``fault_last_row``
+     - result-row flag set on the element that begins row 31 of a product
+     - as above
+   * - ``fault_length_check``
+     - the length check's own row counter flipped from 16 to 17 in a healthy product
+     - a LENGTH detection first, then as above
+   * - ``fault_lost_row_pe``, ``fault_lost_row_wrap``
+     - valid flag of every beat of one row of the job's slot cleared in element 1, or the wrap FIFO's row in progress dropped, twice in a row, with a second ring busy
+     - CNT_WDOG, a flush of the slot, ``slot_free`` back within 4 L + 2 ``NUM_PE`` + 300 cycles, OK with RETRIED, the second ring's jobs, every context zero when idle, both slots serving new jobs
+   * - ``fault_reset_scrub``
+     - ``rst_n`` asserted while four rings run, every context holding operands
+     - every store word zero at the first descriptor AR after reset, STATUS.INIT_DONE 0 in the first read after reset and until the scrub ends, no descriptor read while it reads 0, INIT_DONE within 12,289 cycles
+   * - ``fault_grant_wait``
+     - none. Three high-class rings full of 2,048-bit MODEXP jobs (w = 5) and one low-class job
+     - the low-class job completes OK within its own watchdog bound plus three high-class bounds, no watchdog expiry, the high-class rings still busy when it ends
+   * - ``fault_timing_s64``
+     - none. A 4,096-bit MODEXP (w = 5) beside a fixed background job on another ring, with exponents 1, all ones and random, each run from reset
+     - equal CYCLES for the measured job, and for the background job, across the three runs
+   * - ``fault_ecc_double``, ``fault_ecc_single``
+     - two bits, or one, of the lowest exponent word of the job's context flipped once its loads have ended, with three other rings running
+     - double: FAULT_ECC with RETRIED, a double-bit error reported for that context only, CNT_ECC_UNC, the other jobs OK. Single: OK, CNT_ECC_COR, no double-bit error. Both: every context zero when idle
+   * - ``fault_residue``, ``fault_residue_word``
+     - bit 20 of element 1's high column sum, or bit 40 of its column output word, flipped for one cycle during a MODEXP, in a cycle in which the register took a new value
+     - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring, every context zero when idle
+
+The interface note gives no status code or counter to a length detection, so
+the row-count cases accept any one detection counter and print which one rose.
+The row-count and result-row flips are caught by the residue check in the
+product that they cut short, which outranks the length check, so the length
+check is exercised by ``fault_length_check`` alone. Its flip sits inside
+``ozp_mont_check``, whose bound checker models the check from its ports, so the
+case turns assertions off from the flip until the detection is reported.
+Whether a corrected error sets INT_STATUS.FAULT is not specified either, so
+``fault_ecc_single`` does not check that bit.
+
+A faulted job must complete within two attempts of its watchdog bound. A case
+also ends early when a context stopped by the fault manager still holds its
+array slot 20,000 cycles later, because the flush that must free the slot is
+bounded by 4 L + 2 ``NUM_PE`` + 300 cycles and nothing else can hold it.
+
+A case line can add ``probe=N`` to ``fault_row_count`` to print the first N
+values of its point instead of flipping it, and ``events=1`` to any case to
+print the events the bound module saw.
+
 Planned cases
 =============
 
