@@ -1368,8 +1368,8 @@ uint64_t watchdog_bound(const Descriptor& d) {
   if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
   if (d.opcode() == OP_MODMUL) words += length;
   if (d.flags() & FLAG_R2N) words += length;
-  return uint64_t(schedule_products(d)) * length * (length + 73) + alu_operations * 8 * (length + 8) +
-         doublings * 8 * (length + 8) + 512 + 4 * words + 4096;
+  return uint64_t(schedule_products(d)) * length * (length + 73) + (alu_operations + doublings) * (32 * length + 256) +
+         512 + 4 * words + 4096;
 }
 
 // One operand read of a MODEXP is held back far past the job's watchdog bound
