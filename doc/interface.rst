@@ -494,6 +494,9 @@ or more with c below 2^32 is accepted. For a one-word modulus of k bits the
 accepted c are those below 2^((k − 2)/2), rounded down to a whole bit length
 (for k = 64, c below 2^31).
 
+Folding mode uses no R². A job with FOLD and FLAGS.R2N set still reads R² mod N
+at PTR_R2N, and its value does not change the result.
+
 When an R² flag is clear the engine computes that value itself. The supplied
 value must be correct. A wrong supplied R² gives a wrong result or, for CRT, a
 fault status after the retry (FAULT_VERIFY, or FAULT_RANGE when the value is not
