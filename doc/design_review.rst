@@ -7,7 +7,9 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added five more cases.
 Each row gives the failing case, how bad it was, what changed, and the test or
 run that covers it. "Not yet written" means the covering test belongs to work
-that has not landed.
+that has not landed. The last table holds faults that were found while the
+design was built, by unit tests, fault injection or reading, rather than in a
+review of the plan.
 
 First review
 ============
@@ -23,11 +25,11 @@ First review
    * - A 2,048-bit job sharing the array with a 4,096-bit job runs about three times its schedule, so a watchdog sized from its own schedule expires on a healthy job. Grant waits were also uncounted and unbounded.
      - high
      - The watchdog bound charges every row with a 65-word partner row. Grant waits are not counted, and the grant bound is proved separately.
-     - not yet written (top-level test of a 4,096-bit and a 256-bit job together; formal grant bound)
+     - top-level cases ``share_4096_256``, ``share_long`` and ``share_high``; ``make formal`` proof ``rr_arb_fair`` (a held request is granted within N grants)
    * - Two FOLD chains hold both slots and wait on folds queued behind a third context's R² request, which waits for a slot.
      - high
      - No ALU operation waits for the array. The R² squarings, entry 0 and Garner products are chain products of the owning context.
-     - not yet written (two FOLD jobs and an R²-absent job on three rings)
+     - top-level cases ``fold_mix`` and ``fold_mix_long``
    * - After the table build the first squaring took B from the last table entry instead of T[x_top], so A^5 came out as A^13 with status OK.
      - medium
      - A product whose B is not the previous result takes it from the B stage, and the first exponent product is fenced.
@@ -35,11 +37,11 @@ First review
    * - A MULTIEXP with w = 3 was rejected with BAD_SIZE.
      - medium
      - MULTIEXP accepts w = 1 to 5 and runs w above 2 on the w = 2 joint table.
-     - not yet written (MULTIEXP at every w)
+     - top-level cases ``multiexp_*`` (every w) and ``timing_multiexp``
    * - CRT with R² absent was budgeted at 99,400 cycles, and entry 0 was unbudgeted ALU work.
      - high
      - Entry 0 is M(R², 1) on the array. Targets are measured with R² supplied, and the R²-absent figures are printed beside them.
-     - not yet written (CRT target tests)
+     - top-level cases ``crt_target_2048`` and ``crt_target_4096``, which print both figures
    * - An expiry or SLVERR during a load restarted or scrubbed the context while bursts were in flight, so late beats landed after the scrub.
      - high
      - A context waits for every AXI response of its own before a restart, end or scrub, and late data is dropped.
@@ -51,11 +53,11 @@ First review
    * - Nothing reduced c modulo a smaller p, so every CRT job faulted twice.
      - high
      - Horner's rule over L-word chunks with M(·, R²) and ALU additions.
-     - not yet written (CRT with p smaller than q and unequal halves)
+     - top-level cases ``crt_small``, ``crt_unequal`` and ``crt_one_less``
    * - In FOLD mode the range check rejected plain products, and entry 0 = R scaled zero windows.
      - high
      - FOLD has no Montgomery domain. Entry 0 is 1, and the range check applies to Montgomery results and folded values only.
-     - not yet written (FOLD MODEXP with zero windows)
+     - top-level cases ``fold_*`` with zero windows; ALU range check of folded values in ``make test-alu``
    * - A block reset in the middle of a write burst, with the memory side not reset, let the next write fill the old burst.
      - medium
      - ``rst_n`` resets both AXI interfaces, and the global enable and idle bit let software quiesce first.
@@ -63,7 +65,7 @@ First review
    * - One upset tripped a residue and a range check and was counted as two failures, so the job failed without its retry.
      - medium
      - Failures are counted per attempt, not per detection.
-     - not yet written (fault injection, one flip tripping two checks)
+     - not yet written (a directed flip that trips two checks). The retry after a first failed attempt is built and exercised by ``crt_verify`` and the ``fault_*`` cases
 
 Second reading
 ==============
@@ -79,20 +81,68 @@ Second reading
    * - A flip in a row count ends a 2,048-bit product after row 31. The output is the right value times 2^64 mod N, which passes the residue check (2^64 ≡ 1 mod 2^16 − 1) and the range check, and the wrong value is released with OK.
      - high
      - Each slot has a second, independent row counter compared with L at the end of every product. A mismatch is a LENGTH detection.
-     - not yet written (fault injection on the row counter)
+     - top-level fault cases ``fault_row_count`` and ``fault_length_check`` (the residue check catches the cut-short product first, so the length check has a flip of its own counter), and the bound checker ``ozp_mont_check_sva`` on every product
    * - A flip clears a row's valid bit, the row never leaves, and the watchdog recovery waits for that row forever, so the job never completes and its slot is never freed.
      - high
      - ``flush`` clears a slot's rows from the elements and the wrap FIFO by slot tag within a fixed bound. Recovery waits only for AXI responses and the flush.
-     - array unit test cases of flush in mid-chain and during the modulus load. Fault injection on a row valid bit is not yet written.
+     - array unit test cases of flush in mid-chain and during the modulus load, and top-level fault cases ``fault_lost_row_pe`` and ``fault_lost_row_wrap``
    * - Folded values below 2N can need s + 1 words, so a plain product of them needs 2s + 2 words, more than a 128-word buffer.
      - medium
      - A plain product is 2L words. The result buffer and the ALU working buffer hold 130 words.
-     - not yet written (FOLD MODEXP with N = 2^4096 − 17, A = N − 5)
+     - top-level case ``fold_4096``; FOLD at len 65 in ``make test-alu``
    * - A low-class job in flight waits forever for a slot while high-class chains keep winning, and grant waits are not counted.
      - high
      - The priority class applies only when a ring is picked for a free context. Slots and the ALU are granted round robin over the contexts in flight.
-     - not yet written (three high-class rings of CRT jobs with one low-class ring)
+     - top-level fault case ``fault_grant_wait`` (MODEXP) and ``crt_rings_*``
    * - After a block reset nothing scrubs the store, so old keys stay in unused contexts and contexts are reused unscrubbed.
      - high
      - Every context is dirty after reset. All four are scrubbed before the first descriptor fetch, and STATUS.INIT_DONE and IDLE stay low until then.
-     - not yet written (top-level test reading the store after a reset in mid-job)
+     - top-level fault case ``fault_reset_scrub``, which reads every store word through the macro model before the first fetch; ``make formal`` proof ``fault_ctx_scrub``
+
+Found during the build
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With w = 5 a MODEXP table spanned both banks while window reads used one, so which bank a staging read touched depended on exponent bits.
+     - high
+     - Tables sit in one bank. A 65-word MODEXP at w = 5 still spans two (32 entries of 65 words), which is listed as a known issue.
+     - top-level fault cases ``fault_timing_*`` (equal CYCLES for the measured and the background job across exponents)
+   * - For a one-word modulus with c near 2^(k−1), repeated folding does not settle below 2N in a fixed number of folds.
+     - medium
+     - Exactly three folds per product, and FOLD_FORM for k < 2 m + 2 (m the bit length of c).
+     - top-level cases ``fold_*`` at the accepted edge and one bit past it; ``make test-alu``
+   * - A stopped chain was never flushed when a command was pending, so a watchdog expiry left the job and its slot stuck.
+     - high
+     - The flush no longer waits for the command register, and a pending command is withdrawn in the flush cycle.
+     - top-level fault cases ``fault_lost_row_*`` and ``fault_row_count``
+   * - One lost row in one slot pushed beats onto the other slot for good.
+     - high
+     - Every wrap FIFO entry keeps its beat's slot and flags.
+     - top-level fault case ``fault_lost_row_pe``
+   * - A flip in a slot's result buffer after the result's residue was taken is written to the store with fresh ECC, and later residues are taken from the flipped word.
+     - high
+     - None yet. A residue of the words the writer reads, compared with the product's T residue, is the proposed fix.
+     - known issue
+   * - A spurious or dropped beat at element 0 is not checked beat by beat, since the length check counts rows.
+     - high
+     - None yet. A beat count per row in each element is the proposed fix.
+     - known issue
+   * - A folded value at or above 2N was reported as a residue failure.
+     - low
+     - The ALU reports its range detection apart, so it ends as FAULT_RANGE.
+     - ``make test-alu`` (fold range cases)
+   * - Two contexts failing in one cycle were counted once in the fault counters.
+     - low
+     - Counter events are counts of contexts.
+     - reasoning only, no test
+   * - The watchdog bound's ALU term did not cover a FOLD, the buffer wipe or bank waits.
+     - medium
+     - The term is 32 L + 256 cycles per operation.
+     - top-level ``watchdog*`` cases (bound from the architecture note); ``make formal`` proof ``fault_ctx_wdog``
