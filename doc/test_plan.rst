@@ -246,15 +246,15 @@ RETRIED, and CNT_RETRY counts it.
      - bit 20 of element 1's high column sum, or bit 40 of its column output word, flipped for one cycle during a MODEXP, in a cycle in which the register took a new value
      - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring, every context zero when idle
 
-The interface note gives no status code or counter to a length detection, so
-the row-count cases accept any one detection counter and print which one rose.
-The row-count and result-row flips are caught by the residue check in the
+The interface note reports a length detection as FAULT_RESIDUE and counts it in
+CNT_RESIDUE. The row-count cases still accept any one detection counter and
+print which one rose, and checking CNT_RESIDUE alone is planned. The row-count and result-row flips are caught by the residue check in the
 product that they cut short, which outranks the length check, so the length
 check is exercised by ``fault_length_check`` alone. Its flip sits inside
 ``ozp_mont_check``, whose bound checker models the check from its ports, so the
 case turns assertions off from the flip until the detection is reported.
-Whether a corrected error sets INT_STATUS.FAULT is not specified either, so
-``fault_ecc_single`` does not check that bit.
+A corrected error does not set INT_STATUS.FAULT, which ``fault_ecc_single``
+does not check yet.
 
 A faulted job must complete within two attempts of its watchdog bound. A case
 also ends early when a context stopped by the fault manager still holds its
@@ -466,6 +466,38 @@ Exclusions
 * A slot's result buffer is read for the store write after its residue has been
   taken, so a flip there between the two is not seen by the residue check. The
   campaign counts such flips as they fall.
+
+Formal
+======
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Each harness
+constrains the unit's inputs to what its neighbours can do and asserts the
+property with immediate assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Engine and depth
+   * - ``rr_arb_fair``
+     - ``ozp_rr_arb`` with four requesters grants a request held until it is taken within four grants, one request at a time, never an idle one
+     - ABC PDR, unbounded
+   * - ``fault_ctx_scrub``
+     - a fault-manager context is clean only when a scrub has finished since its last release or reset, and never while allocated
+     - ABC PDR, unbounded
+   * - ``fault_ctx_wdog``
+     - a job that has counted more than its bound plus three cycles is stopped, with bounds below 64 cycles, no burst allowance and the retry's restart
+     - ABC PDR, unbounded
+   * - ``ring_order``
+     - with rings 0 and 1 of four entries in use, software moving its pointers by at most one entry a cycle and every response arbitrary in time, each ring fetches in order, has at most one job open, and completes each fetched descriptor once with its index, in submission order
+     - Bitwuzla BMC, 32 cycles (about three jobs per ring)
+
+Each was checked against a planted fault on a copy of the unit (a fixed
+priority, a skipped scrub, a watchdog eight cycles late, a completion index one
+too high), and each fails on it. The scrub property is also a concurrent
+assertion in the bound checker of the fault manager, so it runs in every
+top-level test. Liveness (every fetched descriptor completes) is not proved.
 
 Planned cases
 =============
