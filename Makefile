@@ -49,8 +49,10 @@ formal:
 
 # MUTANTS
 MUTANT_JOBS ?= 2
+# A mutant run past this many seconds is a time-out, never a kill
+MUTANT_TIMEOUT ?= 2400
 mutants: equiv
-	python3 scripts/mutant_run.py --jobs $(MUTANT_JOBS)
+	python3 scripts/mutant_run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 equiv:
 	BUILD=$(BUILD) dv/mutants/equiv/run.sh
