@@ -116,8 +116,8 @@ Figures from this machine. Each names the make target that measured it.
 | RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 105,819 / 122,354 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
 | RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 705,096 / 738,685 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
 | Array busy, four rings full of RSA-2048 CRT jobs | 87.1 % | 85 % | `make test-top TOP_SET=full` (`crt_rings_2048_same`), on an earlier merge, not repeated on the final RTL |
-| Timing equality (every opcode and FOLD, exponents 1, all ones and random) | equal CYCLES | equal | `make test-top` (`timing_*`) |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | see the known issues for the listed failures | | `make test-top` |
+| Timing equality (every opcode and FOLD, exponents 1, all ones and random) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 74 passed, 0 failed, 2 listed known failures (`crt_target_2048`, `fault_last_row`) | | `make test-top` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 62 passed, 0 failed | | `make test-array` |
 | ALU unit test | 19 passed, 0 failed | | `make test-alu` |
 | Proofs | 4 of 4 pass | | `make formal` |
