@@ -62,6 +62,8 @@ equiv:
 -include dv/alu/alu.mk
 -include dv/tb/tb.mk
 -include dv/faults/faults.mk
+-include dv/tb/regress.mk
+-include dv/cov/cov.mk
 
 test: $(TEST_TARGETS)
 	@echo "all test targets ran: $(TEST_TARGETS)"
