@@ -1,13 +1,15 @@
 // 64 x 64 multiplier, sixteen 16 x 16 tiles reduced in one carry-save tree and registered.
-module ozp_mul64 (
-    input  wire         clk,
-    input  wire [ 63:0] a,
-    input  wire [ 63:0] b,
-    output wire [127:0] sum,   // sum + carry equals the product of the
-    output wire [127:0] carry  // operands presented one cycle earlier
+module ozp_mul64 #(
+    parameter PROD_W = 128  // 64 keeps only the low half, from the ten tiles that reach it
+) (
+    input  wire              clk,
+    input  wire [      63:0] a,
+    input  wire [      63:0] b,
+    output wire [PROD_W-1:0] sum,   // sum + carry equals the product of the operands
+    output wire [PROD_W-1:0] carry  // presented one cycle earlier, modulo 2^PROD_W
 );
 
-  localparam PROD_W = 128;
+  localparam WORD_W = 64;
   localparam ROWS = 64;
 
   // Rows left after each level of 3:2 compression
@@ -40,24 +42,35 @@ module ozp_mul64 (
 
   localparam LEVELS = level_count(ROWS);
 
-  reg [PROD_W-1:0] sum_reg;
-  reg [PROD_W-1:0] carry_reg;
+  localparam HIGH = PROD_W > WORD_W;
+
+  // Every vector of the tree is kept as a low and a high 64-bit word, and
+  // the high words exist only for the full product. Shifts across the word
+  // boundary are written out so that the simulator works on native words.
 
   // PARTIAL PRODUCTS
   // Row k holds the k-th partial product of the four tiles that share b
   // digit k / 16. Those tiles do not overlap, so each row is one vector.
-  wire [ROWS*PROD_W-1:0] rows;
+  wire [ROWS*WORD_W-1:0] rows_lo;
 
   genvar k;
   generate
     for (k = 0; k < ROWS; k = k + 1) begin : g_pp
-      assign rows[k*PROD_W+:PROD_W] = {{(PROD_W - 64) {1'b0}}, a & {64{b[k]}}} << k;
+      assign rows_lo[k*WORD_W+:WORD_W] = (a & {WORD_W{b[k]}}) << k;
+    end
+
+    if (HIGH) begin : g_pp_high
+      wire [ROWS*WORD_W-1:0] rows_hi;
+      assign rows_hi[0+:WORD_W] = {WORD_W{1'b0}};
+      for (k = 1; k < ROWS; k = k + 1) begin : g_row
+        assign rows_hi[k*WORD_W+:WORD_W] = (a & {WORD_W{b[k]}}) >> (WORD_W - k);
+      end
     end
   endgenerate
 
   // CARRY-SAVE TREE
-  // Every vector is a part of a product below 2^128, so the carries shifted
-  // out of bit 127 are always zero.
+  // Every vector is a part of a product below 2^PROD_W, so the carries
+  // shifted out of the top bit are always zero.
   genvar l;
   genvar g;
   generate
@@ -65,36 +78,82 @@ module ozp_mul64 (
       localparam IN_ROWS = rows_after(ROWS, l);
       localparam GROUPS = IN_ROWS / 3;
       localparam OUT_ROWS = rows_after(ROWS, l + 1);
-      wire [ IN_ROWS*PROD_W-1:0] in_rows;
-      wire [OUT_ROWS*PROD_W-1:0] out_rows;
+      wire [ IN_ROWS*WORD_W-1:0] in_lo;
+      wire [OUT_ROWS*WORD_W-1:0] out_lo;
 
       if (l == 0) begin : g_first
-        assign in_rows = rows;
+        assign in_lo = rows_lo[IN_ROWS*WORD_W-1:0];
       end else begin : g_next
-        assign in_rows = g_level[l-1].out_rows;
+        assign in_lo = g_level[l-1].out_lo;
       end
 
       for (g = 0; g < GROUPS; g = g + 1) begin : g_add
-        wire [PROD_W-1:0] x = in_rows[(3*g)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] y = in_rows[(3*g+1)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] z = in_rows[(3*g+2)*PROD_W+:PROD_W];
-        assign out_rows[(2*g)*PROD_W+:PROD_W]   = x ^ y ^ z;
-        assign out_rows[(2*g+1)*PROD_W+:PROD_W] = ((x & y) | (x & z) | (y & z)) << 1;
+        wire [WORD_W-1:0] x = in_lo[(3*g)*WORD_W+:WORD_W];
+        wire [WORD_W-1:0] y = in_lo[(3*g+1)*WORD_W+:WORD_W];
+        wire [WORD_W-1:0] z = in_lo[(3*g+2)*WORD_W+:WORD_W];
+        wire [WORD_W-1:0] majority = (x & y) | (x & z) | (y & z);
+        assign out_lo[(2*g)*WORD_W+:WORD_W]   = x ^ y ^ z;
+        assign out_lo[(2*g+1)*WORD_W+:WORD_W] = majority << 1;
       end
 
       if (IN_ROWS > 3 * GROUPS) begin : g_pass
-        assign out_rows[(2*GROUPS)*PROD_W+:(IN_ROWS-3*GROUPS)*PROD_W] =
-            in_rows[(3*GROUPS)*PROD_W+:(IN_ROWS-3*GROUPS)*PROD_W];
+        assign out_lo[(2*GROUPS)*WORD_W+:(IN_ROWS-3*GROUPS)*WORD_W] =
+            in_lo[(3*GROUPS)*WORD_W+:(IN_ROWS-3*GROUPS)*WORD_W];
+      end
+
+      if (HIGH) begin : g_high
+        wire [ IN_ROWS*WORD_W-1:0] in_hi;
+        wire [OUT_ROWS*WORD_W-1:0] out_hi;
+
+        if (l == 0) begin : g_first
+          assign in_hi = g_pp_high.rows_hi[IN_ROWS*WORD_W-1:0];
+        end else begin : g_next
+          assign in_hi = g_level[l-1].g_high.out_hi;
+        end
+
+        for (g = 0; g < GROUPS; g = g + 1) begin : g_add
+          wire [WORD_W-1:0] x = in_hi[(3*g)*WORD_W+:WORD_W];
+          wire [WORD_W-1:0] y = in_hi[(3*g+1)*WORD_W+:WORD_W];
+          wire [WORD_W-1:0] z = in_hi[(3*g+2)*WORD_W+:WORD_W];
+          wire [WORD_W-1:0] majority = (x & y) | (x & z) | (y & z);
+          wire carry_in = g_level[l].g_add[g].majority[WORD_W-1];
+          assign out_hi[(2*g)*WORD_W+:WORD_W]   = x ^ y ^ z;
+          assign out_hi[(2*g+1)*WORD_W+:WORD_W] = (majority << 1) | {{(WORD_W - 1) {1'b0}}, carry_in};
+        end
+
+        if (IN_ROWS > 3 * GROUPS) begin : g_pass
+          assign out_hi[(2*GROUPS)*WORD_W+:(IN_ROWS-3*GROUPS)*WORD_W] =
+              in_hi[(3*GROUPS)*WORD_W+:(IN_ROWS-3*GROUPS)*WORD_W];
+        end
       end
     end
   endgenerate
 
+  // OUTPUT REGISTERS
+  reg [WORD_W-1:0] sum_lo_reg;
+  reg [WORD_W-1:0] carry_lo_reg;
+
   always @(posedge clk) begin
-    sum_reg   <= g_level[LEVELS-1].out_rows[0+:PROD_W];
-    carry_reg <= g_level[LEVELS-1].out_rows[PROD_W+:PROD_W];
+    sum_lo_reg   <= g_level[LEVELS-1].out_lo[0+:WORD_W];
+    carry_lo_reg <= g_level[LEVELS-1].out_lo[WORD_W+:WORD_W];
   end
 
-  assign sum   = sum_reg;
-  assign carry = carry_reg;
+  generate
+    if (HIGH) begin : g_full
+      reg [WORD_W-1:0] sum_hi_reg;
+      reg [WORD_W-1:0] carry_hi_reg;
+
+      always @(posedge clk) begin
+        sum_hi_reg   <= g_level[LEVELS-1].g_high.out_hi[0+:WORD_W];
+        carry_hi_reg <= g_level[LEVELS-1].g_high.out_hi[WORD_W+:WORD_W];
+      end
+
+      assign sum   = {sum_hi_reg, sum_lo_reg};
+      assign carry = {carry_hi_reg, carry_lo_reg};
+    end else begin : g_low
+      assign sum   = sum_lo_reg;
+      assign carry = carry_lo_reg;
+    end
+  endgenerate
 
 endmodule
