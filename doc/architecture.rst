@@ -740,6 +740,12 @@ word of each row and the T word goes straight into a multiplier. The quotient
 unit also forms q_i·n_0 two cycles later, because q_i·n_0 and q_i·n_1 are
 needed in the same cycle.
 
+All five units are ``ozp_mul64``. The low-half units set ``PROD_W`` to 64, which
+leaves out the high words of the tree. Every row and carry of the tree is held
+as a low and a high 64-bit word, with the shift across the word boundary
+written out, because Verilator turns shifts of 128-bit vectors into slow
+wide-word calls. The gates are the same as for a 128-bit row.
+
 .. list-table::
    :header-rows: 1
 
