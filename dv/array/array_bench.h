@@ -417,6 +417,9 @@ class Bench {
         int code = static_cast<int>(get_bits(top_->det_code, s * 2, 2));
         if (slot.active && slot.active->range_expected > 0 && code == kDetRange)
           slot.active->range_seen++;
+        else if (slot.active && slot.active->fault && code != kDetRange) {
+          if (slot.active->det_seen++ == 0) slot.active->det_first_code = code;
+        }
         else
           fail("slot %d det_valid with code %d on a clean chain", s, code);
       }
@@ -590,6 +593,7 @@ class Bench {
     const Modulus& mod = *chain.mod;
     Num got = Num::from_words(p.got.data(), static_cast<int>(p.got.size()));
     p.checked = true;
+    if (chain.fault) return;
     checked_products_++;
     if (p.plain) {
       if (got != p.result.v)
@@ -635,7 +639,7 @@ class Bench {
            chain.products.size());
     for (size_t i = 0; i < chain.products.size(); i++) {
       const Product& p = chain.products[i];
-      if (p.dst_en && !p.checked)
+      if (p.dst_en && !p.checked && !chain.fault)
         fail("slot %d chain %s: chain_done before product %zu wrote its result (%d of %d words)", s,
              chain.label.c_str(), i, p.written_count, p.dst_words(chain.len()));
     }

@@ -86,6 +86,9 @@ struct Chain {
   bool has_final = false;
   int range_expected = 0;  // products whose result is 2N or more
   int range_seen = 0;
+  bool fault = false;  // a fault is injected, so results go unchecked and detections are expected
+  int det_seen = 0;
+  int det_first_code = 0;
   Num final_expect;  // independent result the last product must equal mod N
 
   // run state

@@ -63,3 +63,13 @@ bind ozp_ram_2p ozp_ram_2p_chk #(
     .rd_addr(rd_addr),
     .rd_data(rd_data)
 );
+
+// FAULT INJECTION
+bind ozp_mont_array ozp_array_prm_drop #(
+    .NUM_PE(NUM_PE)
+) u_prm_drop (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pe_prm_valid(pe_prm_valid),
+    .pe_prm_ready(pe_prm_ready)
+);

@@ -9,8 +9,22 @@
 
 #include "array_bench.h"
 #include "array_chain.h"
+#include "Vozp_mont_array__Dpi.h"
 #include "array_ref.h"
 #include "verilated.h"
+
+// PARAMETER DROP, DRIVEN FROM THE BOUND INJECTOR
+namespace {
+int drop_target = -1;  // element * slots + slot, -1 for none
+bool drop_fired = false;
+}  // namespace
+
+extern "C" int ozp_array_drop_target() { return drop_target; }
+
+extern "C" void ozp_array_drop_done() {
+  drop_target = -1;
+  drop_fired = true;
+}
 
 namespace {
 
@@ -442,6 +456,57 @@ void test_reset(Suite& suite, Bench& bench, int len) {
   report(suite, bench, "reset_mid_traffic");
 }
 
+// One row of the first product loses its parameter push at its element, which must end in a
+// detection. The row's A word is zero in one case, so that a row taken as live with a zero A
+// word would give the right product and no detection. The slot is flushed after the detection
+// and must run a clean chain afterwards.
+void test_lost_parameters(Suite& suite, Bench& bench) {
+  Rng& rng = bench.rng();
+  bench.set_backpressure(0);
+  bench.slot(0).gap_percent = 0;
+  const int len = kNumPe >= 8 ? 9 : 5;
+  const int row = kNumPe >= 8 ? 3 : 1;  // the row's first visit to its element
+  for (bool zero_word : {true, false}) {
+    std::string label = zero_word ? "lost_row_zero_a" : "lost_row";
+    ChainBuilder builder(rng, new_modulus(rng, len), 1, 0, label);
+    std::vector<uint64_t> a_words = random_below(rng, builder.mod().two_n).words(len);
+    if (zero_word) a_words[row] = 0;
+    int x = builder.add_data(Num::from_words(a_words.data(), len));
+    int y = builder.add_data(random_below(rng, builder.mod().two_n));
+    builder.add_product(kAStore, x, kBStage, y, true, false, false);
+    builder.add_product(kAResult, -1, kBStage, y, true, false, false);
+    auto chain = builder.finish();
+    chain->fault = true;
+
+    drop_fired = false;
+    drop_target = row * kNumSlot;
+    bench.enqueue(0, chain);
+    uint64_t limit = bench.cycle() + chain_budget({chain});
+    while (!bench.idle() && chain->det_seen == 0 && bench.cycle() < limit) bench.idle_cycles(1);
+    if (chain->det_seen > 0 && !chain->done) {
+      bench.slot(0).flush.armed = true;
+      bench.slot(0).flush.after_product = 0;
+      bench.slot(0).flush.delay = 0;
+    }
+    bench.run(chain_budget({chain}));
+    bench.slot(0).flush = FlushPlan();
+    drop_target = -1;
+    if (!drop_fired) bench.fail("%s: no parameter push reached element %d", label.c_str(), row);
+    if (chain->det_seen == 0)
+      bench.fail("%s: row %d ran without its parameters and no detection was raised",
+                 label.c_str(), row);
+    else
+      printf("  %s: detection code %d after %d products accepted\n", label.c_str(),
+             chain->det_first_code, chain->accepted);
+
+    auto next = random_chain(rng, new_modulus(rng, len), 1, 0, 4, label + "_after");
+    bench.enqueue(0, next);
+    bench.run(chain_budget({next}));
+    if (!next->done) bench.fail("%s: the chain after the detection did not finish", label.c_str());
+  }
+  report(suite, bench, "lost_row_parameters");
+}
+
 // MEASUREMENTS
 uint64_t time_alone(Bench& bench, int len, int products, int slot) {
   Rng& rng = bench.rng();
@@ -629,6 +694,7 @@ void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
   }
   test_measure(suite, bench);
   test_checkers(suite, bench);
+  test_lost_parameters(suite, bench);
   printf("  products checked: %llu\n", static_cast<unsigned long long>(bench.checked_products_));
 
   // every A and B source, fenced and plain products
