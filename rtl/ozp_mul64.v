@@ -41,7 +41,6 @@ module ozp_mul64 #(
   endfunction
 
   localparam LEVELS = level_count(ROWS);
-
   localparam HIGH = PROD_W > WORD_W;
 
   // Every vector of the tree is kept as a low and a high 64-bit word, and
@@ -117,8 +116,9 @@ module ozp_mul64 #(
           wire [WORD_W-1:0] z = in_hi[(3*g+2)*WORD_W+:WORD_W];
           wire [WORD_W-1:0] majority = (x & y) | (x & z) | (y & z);
           wire carry_in = g_level[l].g_add[g].majority[WORD_W-1];
-          assign out_hi[(2*g)*WORD_W+:WORD_W]   = x ^ y ^ z;
-          assign out_hi[(2*g+1)*WORD_W+:WORD_W] = (majority << 1) | {{(WORD_W - 1) {1'b0}}, carry_in};
+          assign out_hi[(2*g)*WORD_W+:WORD_W] = x ^ y ^ z;
+          assign out_hi[(2*g+1)*WORD_W+:WORD_W] =
+              (majority << 1) | {{(WORD_W - 1) {1'b0}}, carry_in};
         end
 
         if (IN_ROWS > 3 * GROUPS) begin : g_pass
