@@ -148,7 +148,7 @@ class Bench {
   // TEST ACCOUNTING
   void fail(const char* format, ...) {
     failures_++;
-    if (failures_ > kMaxMessages) return;
+    if (failures_ > kMaxMessages && !always_print_) return;
     char text[512];
     va_list args;
     va_start(args, format);
@@ -209,13 +209,38 @@ class Bench {
     return true;
   }
 
-  // Runs until every queued chain has ended and its slot is free again.
+  // Cycles one product of L words may take, with the slot's load and write around it.
+  static uint64_t product_budget(int len) {
+    uint64_t words = static_cast<uint64_t>(len);
+    return (words * (words + 73) + 4 * words) * (8 / std::min(8, kNumPe)) + 4000;
+  }
+
+  // Runs until every queued chain has ended and its slot is free again. Besides the total
+  // budget, a run stops when no command is accepted, no result word written and no chain
+  // ended or freed for twice the longest product of the queued chains.
   bool run(uint64_t budget) {
     uint64_t limit = cycle_ + budget;
+    uint64_t stall_limit = kFreeTimeout;
+    for (const auto& slot : slots_) {
+      for (const auto* chain : {&slot.issuing, &slot.active, &slot.finishing})
+        if (*chain) stall_limit = std::max(stall_limit, 2 * product_budget((*chain)->len()));
+      for (const auto& chain : slot.queue)
+        stall_limit = std::max(stall_limit, 2 * product_budget(chain->len()));
+    }
+    progress_cycle_ = cycle_;
     while (!idle()) {
-      if (cycle_ >= limit) {
-        fail("watchdog: %llu cycles without finishing the queued chains",
-             static_cast<unsigned long long>(budget));
+      bool over = cycle_ >= limit;
+      bool stalled = cycle_ - progress_cycle_ >= stall_limit;
+      if (over || stalled) {
+        // the watchdog message is printed even past the message limit
+        always_print_ = true;
+        if (over)
+          fail("watchdog: %llu cycles without finishing the queued chains",
+               static_cast<unsigned long long>(budget));
+        else
+          fail("watchdog: no command accepted, result written or chain ended for %llu cycles",
+               static_cast<unsigned long long>(stall_limit));
+        always_print_ = false;
         for (int s = 0; s < kNumSlot; s++) {
           const SlotState& slot = slots_[s];
           const Chain* chain = slot.active ? slot.active.get() : slot.issuing.get();
@@ -401,7 +426,10 @@ class Bench {
       SlotState& slot = slots_[s];
 
       // commands
-      if (((cmd_valid & cmd_ready) >> s) & 1u) accept_command(s);
+      if (((cmd_valid & cmd_ready) >> s) & 1u) {
+        accept_command(s);
+        progress_cycle_ = cycle_;
+      }
 
       // store requests
       bool valid = (sreq_valid >> s) & 1u;
@@ -409,10 +437,16 @@ class Bench {
       bool write = (sreq_write >> s) & 1u;
       int addr = static_cast<int>(get_bits(top_->sreq_addr, s * kAddrWidth, kAddrWidth));
       uint64_t wdata = get_bits(top_->sreq_wdata, s * kWordWidth, kWordWidth);
-      if (valid && ready) store_access(s, write, addr, wdata);
+      if (valid && ready) {
+        store_access(s, write, addr, wdata);
+        if (write) progress_cycle_ = cycle_;
+      }
 
       // status
-      if ((chain_done >> s) & 1u) chain_end(s);
+      if ((chain_done >> s) & 1u) {
+        chain_end(s);
+        progress_cycle_ = cycle_;
+      }
       if ((det_valid >> s) & 1u) {
         int code = static_cast<int>(get_bits(top_->det_code, s * 2, 2));
         if (slot.active && slot.active->range_expected > 0 && code == kDetRange)
@@ -431,6 +465,7 @@ class Bench {
             fail("slot %d slot_free %llu cycles after its chain ended, before its buffers were zeroed",
                  s, static_cast<unsigned long long>(cycle_ - slot.finish_cycle));
           slot.finishing->free_cycle = cycle_;
+          progress_cycle_ = cycle_;
           if (slot.finishing->flushed) slot.flush_latency.push_back(cycle_ - slot.finish_cycle);
           slot.finishing.reset();
         } else if (cycle_ - slot.finish_cycle > kFreeTimeout) {
@@ -443,6 +478,7 @@ class Bench {
       // flush
       if ((flush >> s) & 1u) {
         slot.flush_cycle = cycle_;
+        progress_cycle_ = cycle_;
         slot.post_flush = true;
         slot.pending_valid = valid && !ready;
         slot.pending_write = write;
@@ -660,8 +696,10 @@ class Bench {
   Response responses_[kResponseRows][kNumSlot];
   SlotState slots_[kNumSlot];
   uint64_t cycle_ = 0;
+  uint64_t progress_cycle_ = 0;
   uint64_t busy_ = 0;
   int failures_ = 0;
+  bool always_print_ = false;
   int assertion_errors_ = 0;
   int backpressure_percent_ = 0;
   uint64_t bank_conflicts_ = 0;

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <initializer_list>
 #include <memory>
 #include <string>
 #include <vector>
@@ -178,12 +179,28 @@ std::shared_ptr<Chain> modexp_chain(Rng& rng, std::shared_ptr<Modulus> mod, int 
 }
 
 // TESTS
+// Names that --case accepts, as each case reports them
+const char* const kCaseNames[] = {
+    "single_products", "keep_sources", "range_check", "lengths", "both_slots", "modexp",
+    "flush_mid_chain", "flush_alone", "flush_edges", "reset_mid_traffic", "row_rate",
+    "busy_interleaved_17", "busy_interleaved_33", "measure", "checkers_fire",
+    "lost_row_parameters"};
+
 struct Suite {
   VerilatedContext* context;
   std::string seed;
   int passed = 0;
   int failed = 0;
   std::vector<std::string> failed_names;
+  std::vector<std::string> cases;  // empty for the whole suite
+
+  // A test runs when any name it reports is selected
+  bool wanted(std::initializer_list<const char*> names) const {
+    if (cases.empty()) return true;
+    for (const char* name : names)
+      if (std::find(cases.begin(), cases.end(), name) != cases.end()) return true;
+    return false;
+  }
 };
 
 uint64_t chain_budget(const std::vector<std::shared_ptr<Chain>>& chains) {
@@ -671,30 +688,41 @@ void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
     return;
   }
 
-  test_single(suite, bench, {2, 3, 9, 17, 65});
-  test_keep(suite, bench, 5);
-  test_range(suite, bench, {2, 5, 17, 65});
+  if (suite.wanted({"single_products"})) test_single(suite, bench, {2, 3, 9, 17, 65});
+  if (suite.wanted({"keep_sources"})) test_keep(suite, bench, 5);
+  if (suite.wanted({"range_check"})) test_range(suite, bench, {2, 5, 17, 65});
+  bool flush = suite.wanted({"flush_mid_chain", "flush_alone"});
   if (kNumPe >= 8) {
     std::vector<int> every;
     for (int len = 2; len <= 65; len++) every.push_back(len);
-    test_lengths(suite, bench, every, full ? 24 : 10);
-    test_both_slots(suite, bench, full ? 60 : 20, 65);
-    test_modexp(suite, bench, {{17, 5}, {33, 4}, {65, 3}, {2, 1}, {9, 2}, {16, 3}}, full ? 256 : 48);
-    test_flush(suite, bench, 17, 33);
-    test_flush(suite, bench, 65, 2);
-    test_flush_edges(suite, bench, 33);
-    test_reset(suite, bench, 9);
+    if (suite.wanted({"lengths"})) test_lengths(suite, bench, every, full ? 24 : 10);
+    if (suite.wanted({"both_slots"})) test_both_slots(suite, bench, full ? 60 : 20, 65);
+    if (suite.wanted({"modexp"}))
+      test_modexp(suite, bench, {{17, 5}, {33, 4}, {65, 3}, {2, 1}, {9, 2}, {16, 3}},
+                  full ? 256 : 48);
+    if (flush) {
+      test_flush(suite, bench, 17, 33);
+      test_flush(suite, bench, 65, 2);
+    }
+    if (suite.wanted({"flush_edges"})) test_flush_edges(suite, bench, 33);
+    if (suite.wanted({"reset_mid_traffic"})) test_reset(suite, bench, 9);
   } else {
-    test_lengths(suite, bench, {2, 3, 4, 5, 7, 8, 9, 16, 17, 18, 31, 33, 47, 64, 65}, full ? 12 : 6);
-    test_both_slots(suite, bench, full ? 24 : 8, 33);
-    test_modexp(suite, bench, {{5, 3}, {17, 4}, {33, 2}, {2, 1}}, full ? 64 : 20);
-    test_flush(suite, bench, 9, 17);
-    test_flush_edges(suite, bench, 17);
-    test_reset(suite, bench, 5);
+    if (suite.wanted({"lengths"}))
+      test_lengths(suite, bench, {2, 3, 4, 5, 7, 8, 9, 16, 17, 18, 31, 33, 47, 64, 65},
+                   full ? 12 : 6);
+    if (suite.wanted({"both_slots"})) test_both_slots(suite, bench, full ? 24 : 8, 33);
+    if (suite.wanted({"modexp"}))
+      test_modexp(suite, bench, {{5, 3}, {17, 4}, {33, 2}, {2, 1}}, full ? 64 : 20);
+    if (flush) test_flush(suite, bench, 9, 17);
+    if (suite.wanted({"flush_edges"})) test_flush_edges(suite, bench, 17);
+    if (suite.wanted({"reset_mid_traffic"})) test_reset(suite, bench, 5);
   }
-  test_measure(suite, bench);
-  test_checkers(suite, bench);
-  test_lost_parameters(suite, bench);
+  if (suite.wanted({"row_rate", "busy_interleaved_17", "busy_interleaved_33", "measure"}))
+    test_measure(suite, bench);
+  if (suite.wanted({"checkers_fire"})) test_checkers(suite, bench);
+  if (suite.wanted({"lost_row_parameters"})) test_lost_parameters(suite, bench);
+  // the source coverage needs the whole suite
+  if (!suite.cases.empty()) return;
   printf("  products checked: %llu\n", static_cast<unsigned long long>(bench.checked_products_));
 
   // every A and B source, fenced and plain products
@@ -730,6 +758,7 @@ int main(int argc, char** argv) {
   context->fatalOnError(false);
   context->errorLimit(1000000);
 
+  Suite suite;
   std::string seed = "heron";
   bool full = true;
   bool self_test = false;
@@ -740,12 +769,30 @@ int main(int argc, char** argv) {
     if (arg == "--quick") full = false;
     if (arg == "--self-test") self_test = true;
     if (arg == "--measure-only") measure_only = true;
+    if (arg == "--case" && i + 1 < argc) {
+      std::string list = argv[++i];
+      size_t begin = 0;
+      while (begin <= list.size()) {
+        size_t end = list.find(',', begin);
+        if (end == std::string::npos) end = list.size();
+        suite.cases.push_back(list.substr(begin, end - begin));
+        begin = end + 1;
+      }
+    }
   }
 
-  Suite suite;
   suite.context = context.get();
   suite.seed = seed;
   printf("ozp_mont_array NUM_PE=%d seed %s\n", kNumPe, seed.c_str());
+  for (const auto& name : suite.cases) {
+    bool known = false;
+    for (const char* case_name : kCaseNames) known = known || name == case_name;
+    if (!known) {
+      printf("FAIL case %s (no such case)\n", name.c_str());
+      suite.failed++;
+      suite.failed_names.push_back(name);
+    }
+  }
 
   // reference against an independent CIOS
   {
