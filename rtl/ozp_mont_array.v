@@ -103,6 +103,7 @@ module ozp_mont_array #(
   wire    [NUM_PE*NS-1:0] pe_prm_valid;
   wire    [NUM_PE*NS-1:0] pe_prm_ready;
   wire    [       NS-1:0] wrap_holds;
+  wire    [       NS-1:0] wrap_det;
 
   // TAPS
   reg     [       NS-1:0] res_valid_next;
@@ -180,7 +181,8 @@ module ozp_mont_array #(
           .ev_row     (ev_row_reg[gs*LW+:LW]),
           .ev_q       (ev_q_reg[gs*64+:64]),
           .ev_low     (ev_low_reg[gs*64+:64]),
-          .array_holds(slot_holds[gs])
+          .array_holds(slot_holds[gs]),
+          .array_det  (wrap_det[gs])
       );
     end
   endgenerate
@@ -214,6 +216,7 @@ module ozp_mont_array #(
       .clk      (clk),
       .rst_n    (rst_n),
       .len      (slot_len),
+      .kill     (slot_kill),
       .in_valid (pe_out_valid[NUM_PE-1]),
       .in_slot  (pe_out_slot[NUM_PE-1]),
       .in_first (pe_out_first[NUM_PE-1]),
@@ -234,7 +237,8 @@ module ozp_mont_array #(
       .out_b    (pe_in_b[0+:64]),
       .out_n    (pe_in_n[0+:64]),
       .out_t    (pe_in_t[0+:64]),
-      .holds    (wrap_holds)
+      .holds    (wrap_holds),
+      .det      (wrap_det)
   );
 
   assign pe_in_result[0] = 1'b0;

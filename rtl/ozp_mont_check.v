@@ -38,6 +38,14 @@ module ozp_mont_check (
     input wire [63:0] res_t,
     input wire [63:0] res_n,
 
+    // RESULT WORDS WRITTEN TO THE STORE
+    input  wire        wr_start,
+    input  wire        wr_parity,
+    input  wire        wr_valid,
+    input  wire [63:0] wr_data,
+    input  wire        wr_end,
+    output wire        wr_done,
+
     output wire       det_valid,
     output wire [1:0] det_code,
     output wire       done
@@ -107,6 +115,11 @@ module ozp_mont_check (
   reg                res_parity_reg;
   reg                res_below_reg;
   reg     [  WW-1:0] res_word_reg;
+  reg                wr_start_reg;
+  reg                wr_parity_reg;
+  reg                wr_valid_reg;
+  reg                wr_end_reg;
+  reg     [  WW-1:0] wr_word_reg;
 
   // RANGE COMPARE
   reg                below_reg;
@@ -172,6 +185,8 @@ module ozp_mont_check (
   reg                c4_range_bad_reg;
   reg                c4_length_bad_reg;
   reg     [  DW-1:0] c4_diff_reg;
+  reg                c1_parity_reg;
+  reg                c2_parity_reg;
 
   wire    [2*RW-1:0] ab_lo_value;
   wire    [2*RW-1:0] ab_hi_value;
@@ -184,6 +199,17 @@ module ozp_mont_check (
   reg                det_valid_reg;
   reg     [     1:0] det_code_reg;
   reg                done_reg;
+  reg                wr_done_reg;
+  wire               product_bad;
+
+  // READ-BACK OF WRITTEN RESULTS
+  reg     [  RW-1:0] kept_t_reg        [0:1];
+  reg                wr_side_reg;
+  reg     [  AW-1:0] wr_res_reg;
+  reg                wr_cmp_valid_reg;
+  reg     [  RW-1:0] wr_sum_reg;
+  reg     [  RW-1:0] wr_kept_reg;
+  wire               wr_bad;
 
   // INPUT STAGE
   // Every input is registered once, words as chunk sums. All later logic sees
@@ -195,11 +221,17 @@ module ozp_mont_check (
       issue_valid_reg <= 1'b0;
       ev_valid_reg    <= 1'b0;
       res_valid_reg   <= 1'b0;
+      wr_start_reg    <= 1'b0;
+      wr_valid_reg    <= 1'b0;
+      wr_end_reg      <= 1'b0;
     end else begin
       load_valid_reg  <= load_valid;
       issue_valid_reg <= issue_valid;
       ev_valid_reg    <= ev_valid;
       res_valid_reg   <= res_valid;
+      wr_start_reg    <= wr_start;
+      wr_valid_reg    <= wr_valid;
+      wr_end_reg      <= wr_end;
     end
   end
 
@@ -222,6 +254,8 @@ module ozp_mont_check (
     res_parity_reg   <= res_parity;
     res_below_reg    <= below_next;
     res_word_reg     <= res_word(res_t);
+    wr_parity_reg    <= wr_parity;
+    wr_word_reg      <= res_word(wr_data);
   end
 
   // RANGE COMPARE
@@ -351,23 +385,26 @@ module ozp_mont_check (
       det_valid_reg <= 1'b0;
       det_code_reg  <= `OZP_DET_NONE;
       done_reg      <= 1'b0;
+      wr_done_reg   <= 1'b0;
     end else begin
-      c1_valid_reg <= product_end;
-      c2_valid_reg <= c1_valid_reg;
-      c3_valid_reg <= c2_valid_reg;
-      c4_valid_reg <= c3_valid_reg;
-      det_valid_reg <= c4_valid_reg && (residue_bad || c4_range_bad_reg || c4_length_bad_reg);
-      det_code_reg  <= !c4_valid_reg ? `OZP_DET_NONE :
-                       residue_bad ? `OZP_DET_RESIDUE :
-                       c4_range_bad_reg ? `OZP_DET_RANGE :
-                       c4_length_bad_reg ? `OZP_DET_LENGTH : `OZP_DET_NONE;
-      done_reg <= c4_valid_reg;
+      c1_valid_reg  <= product_end;
+      c2_valid_reg  <= c1_valid_reg;
+      c3_valid_reg  <= c2_valid_reg;
+      c4_valid_reg  <= c3_valid_reg;
+      det_valid_reg <= product_bad || wr_bad;
+      det_code_reg  <= (product_bad && residue_bad) ? `OZP_DET_RESIDUE :
+                       (product_bad && c4_range_bad_reg) ? `OZP_DET_RANGE :
+                       product_bad ? `OZP_DET_LENGTH :
+                       wr_bad ? `OZP_DET_RESIDUE : `OZP_DET_NONE;
+      done_reg      <= c4_valid_reg;
+      wr_done_reg   <= wr_cmp_valid_reg;
     end
   end
 
   // Raw sums
   always @(posedge clk) begin
     c1_plain_reg   <= res_plain_reg;
+    c1_parity_reg  <= res_parity_reg;
     c1_below_reg   <= res_below_reg;
     c1_rows_ok_reg <= (rows_reg[res_parity_reg] == len);
     c1_a_reg       <= a_res_now;
@@ -380,6 +417,7 @@ module ozp_mont_check (
   // Fold
   always @(posedge clk) begin
     c2_plain_reg   <= c1_plain_reg;
+    c2_parity_reg  <= c1_parity_reg;
     c2_below_reg   <= c1_below_reg;
     c2_rows_ok_reg <= c1_rows_ok_reg;
     c2_a_reg       <= res_fold({1'b0, c1_a_reg});
@@ -427,9 +465,51 @@ module ozp_mont_check (
   assign diff_fold = {1'b0, c4_diff_reg[RW-1:0]} +
                      {{(2 * RW - DW + 1) {1'b0}}, c4_diff_reg[DW-1:RW]};
   assign residue_bad = (diff_fold != {(RW + 1) {1'b0}}) && (diff_fold != {1'b0, {RW{1'b1}}});
+  assign product_bad = c4_valid_reg && (residue_bad || c4_range_bad_reg || c4_length_bad_reg);
+
+  // READ-BACK OF WRITTEN RESULTS
+  // The folded T residue of each product is kept per parity until its words
+  // have been written. Every word accepted by the store port is summed again
+  // and compared with it, so a flip in the result buffers, the write queue or
+  // the port register after the residue check is still caught.
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      kept_t_reg[0] <= {RW{1'b0}};
+      kept_t_reg[1] <= {RW{1'b0}};
+    end else if (c2_valid_reg) begin
+      kept_t_reg[c2_parity_reg] <= c2_t_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wr_side_reg      <= 1'b0;
+      wr_res_reg       <= {AW{1'b0}};
+      wr_cmp_valid_reg <= 1'b0;
+    end else begin
+      if (wr_start_reg) begin
+        wr_side_reg <= wr_parity_reg;
+        wr_res_reg  <= {AW{1'b0}};
+      end else if (wr_valid_reg) begin
+        wr_res_reg <= res_acc(wr_res_reg, wr_word_reg);
+      end
+      wr_cmp_valid_reg <= wr_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_sum_reg  <= res_fold({1'b0, wr_res_reg});
+    wr_kept_reg <= kept_t_reg[wr_side_reg];
+  end
+
+  // 2^16 - 1 and 0 are the same residue
+  assign wr_bad = wr_cmp_valid_reg &&
+                  ((wr_sum_reg == {RW{1'b1}}) ? {RW{1'b0}} : wr_sum_reg) !=
+                  ((wr_kept_reg == {RW{1'b1}}) ? {RW{1'b0}} : wr_kept_reg);
 
   assign det_valid = det_valid_reg;
   assign det_code = det_code_reg;
   assign done = done_reg;
+  assign wr_done = wr_done_reg;
 
 endmodule

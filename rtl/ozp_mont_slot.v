@@ -65,7 +65,8 @@ module ozp_mont_slot #(
     input wire [`OZP_LEN_W-1:0] ev_row,
     input wire [          63:0] ev_q,
     input wire [          63:0] ev_low,
-    input wire                  array_holds
+    input wire                  array_holds,
+    input wire                  array_det
 );
 
   localparam LW = `OZP_LEN_W;
@@ -211,9 +212,12 @@ module ozp_mont_slot #(
   wire                      check_done;
   wire                      check_det;
   wire    [            1:0] check_code;
+  wire                      check_wr_done;
+  reg                       array_det_seen_reg;
 
   // WRITER
   reg                       wr_busy_reg;
+  reg                       wr_closing_reg;
   reg     [            7:0] wr_idx_reg;
   reg     [            7:0] wr_total_reg;
   reg                       wr_plain_reg;
@@ -229,6 +233,7 @@ module ozp_mont_slot #(
   wire                      wr_low;
   wire    [         LW-1:0] wr_high_idx;
   wire                      wr_end;
+  wire                      wr_accept;
   wire                      wq_valid;
   wire    [        SA+63:0] wq_data;
   wire    [            2:0] wq_count;
@@ -308,8 +313,18 @@ module ozp_mont_slot #(
   assign kill       = (state_reg == ST_FLUSH);
   assign len        = len_reg;
   assign nprime     = nprime_reg;
-  assign det_valid  = check_det && active;
-  assign det_code   = check_code;
+  assign det_valid  = (check_det || (array_det && !array_det_seen_reg)) && active;
+  assign det_code   = check_det ? check_code : `OZP_DET_LENGTH;
+
+  // A row or FIFO fault in the array is reported once per chain, because one
+  // upset can break the beat counts of many rows before the flush.
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      array_det_seen_reg <= 1'b0;
+    end else if (array_det) begin
+      array_det_seen_reg <= 1'b1;
+    end
+  end
 
   // COMMAND QUEUE
   ozp_fifo #(
@@ -659,6 +674,12 @@ module ozp_mont_slot #(
       .res_parity  (res_prod[0]),
       .res_t       (res_t),
       .res_n       (res_n),
+      .wr_start    (wr_begin && !wr_skip),
+      .wr_parity   (wr_prod[0]),
+      .wr_valid    (wr_accept),
+      .wr_data     (port_wdata_reg),
+      .wr_end      (wr_end),
+      .wr_done     (check_wr_done),
       .det_valid   (check_det),
       .det_code    (check_code),
       .done        (check_done)
@@ -667,9 +688,13 @@ module ozp_mont_slot #(
   // STORE WRITER
   // Results are written in product order once checked. The result buffer has
   // one bank per product parity, and a product issues only after the one two
-  // before it has been written.
+  // before it has been written. A product counts as written only when the
+  // check has compared the words the port took with its residue, so a
+  // read-back detection always comes before chain_done.
   assign wr_prod = cnt_written_reg[1:0];
-  assign wr_begin = active && !wr_busy_reg && (cnt_checked_reg != cnt_written_reg);
+  assign wr_begin    = active && !wr_busy_reg && !wr_closing_reg &&
+                       (cnt_checked_reg != cnt_written_reg);
+  assign wr_accept = port_valid_reg && port_write_reg && sreq_ready;
   assign wr_skip = wr_begin && !tbl_dst_en[wr_prod];
   assign wr_read     = wr_busy_reg && (wr_idx_reg != wr_total_reg) &&
                        ({1'b0, wq_count} + {3'd0, wr_valid1_reg} < QUEUE_DEPTH);
@@ -681,6 +706,7 @@ module ozp_mont_slot #(
   always @(posedge clk) begin
     if (!rst_n || !active) begin
       wr_busy_reg     <= 1'b0;
+      wr_closing_reg  <= 1'b0;
       wr_valid1_reg   <= 1'b0;
       wr_idx_reg      <= 8'd0;
       wr_total_reg    <= 8'd0;
@@ -707,7 +733,11 @@ module ozp_mont_slot #(
         wr_idx_reg <= wr_idx_reg + 1'b1;
       end
       if (wr_end) begin
-        wr_busy_reg     <= 1'b0;
+        wr_busy_reg    <= 1'b0;
+        wr_closing_reg <= 1'b1;
+      end
+      if (wr_closing_reg && check_wr_done) begin
+        wr_closing_reg  <= 1'b0;
         cnt_written_reg <= cnt_written_reg + 1'b1;
         chain_done_reg  <= tbl_last[wr_prod];
       end

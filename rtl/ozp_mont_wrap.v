@@ -9,6 +9,7 @@ module ozp_mont_wrap #(
     input wire                                clk,
     input wire                                rst_n,
     input wire [`OZP_NUM_SLOT*`OZP_LEN_W-1:0] len,
+    input wire [           `OZP_NUM_SLOT-1:0] kill,
 
     // BEATS FROM THE LAST ELEMENT
     input wire        in_valid,
@@ -36,7 +37,8 @@ module ozp_mont_wrap #(
     output wire [63:0] out_n,
     output wire [63:0] out_t,      // two cycles after its beat
 
-    output wire [`OZP_NUM_SLOT-1:0] holds
+    output wire [`OZP_NUM_SLOT-1:0] holds,
+    output wire [`OZP_NUM_SLOT-1:0] det
 );
 
   localparam NS = `OZP_NUM_SLOT;
@@ -47,6 +49,8 @@ module ozp_mont_wrap #(
   localparam [LW:0] CHAIN_GAP = 2;  // shift of a chained first row
   localparam [LW:0] MAX_DELAY = 2;  // longest wait of a row that is not queued
   localparam [LW:0] PICK_DELAY = 2;  // from a pick to its first beat at element 0
+  localparam STALL_W = 3;
+  localparam [STALL_W-1:0] STALL_LIMIT = 3'd4;  // cycles a queued row may find no beat
 
   // Output sources, delayed with the beat for its T word
   localparam OS_NONE = 3'd0;
@@ -75,6 +79,30 @@ module ozp_mont_wrap #(
   reg     [  AW-1:0] wr_ptr_reg;
   reg     [  AW-1:0] rd_ptr_reg;
   reg     [    AW:0] slot_count_reg [0:NS-1];
+
+  // FIFO CONSISTENCY
+  wire    [  AW+1:0] held_sum;
+  wire    [    AW:0] held_ptr;
+  wire               held_bad;
+  wire               stalled;
+  reg     [STALL_W-1:0] stall_reg;
+  reg                fifo_bad_reg;
+
+  // BEAT COUNTS
+  reg                entry_valid_reg;
+  reg                entry_slot_reg;
+  reg                entry_first_reg;
+  reg                entry_last_reg;
+  reg                head_valid_reg;
+  reg                head_slot_reg;
+  reg                head_first_reg;
+  reg                head_last_reg;
+  reg     [  NS-1:0] entry_open_reg;
+  reg     [  LW-1:0] entry_beats_reg [0:NS-1];
+  reg     [  NS-1:0] head_open_reg;
+  reg     [  LW-1:0] head_beats_reg  [0:NS-1];
+  reg     [  NS-1:0] beat_bad;
+  reg     [  NS-1:0] det_reg;
 
   // Beat flags of the FIFO, kept per entry so that a row cut short by a
   // fault stays with its own slot
@@ -291,7 +319,7 @@ module ozp_mont_wrap #(
   assign frag_close = open_reg && (!push || in_first);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || fifo_bad_reg) begin
       open_reg <= 1'b0;
     end else begin
       open_reg <= push ? !in_last : 1'b0;
@@ -370,7 +398,7 @@ module ozp_mont_wrap #(
   ) u_desc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
+      .clear    (fifo_bad_reg),
       .in_valid (frag_start),
       .in_ready (desc_ready),
       .in_data  (in_slot),
@@ -423,7 +451,7 @@ module ozp_mont_wrap #(
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || fifo_bad_reg) begin
       run_active_reg <= 1'b0;
       run_src_reg    <= 2'd0;
       run_slot_reg   <= 1'b0;
@@ -438,7 +466,7 @@ module ozp_mont_wrap #(
 
   // POINTERS AND OCCUPANCY
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || fifo_bad_reg) begin
       wr_ptr_reg <= {AW{1'b0}};
       rd_ptr_reg <= {AW{1'b0}};
       for (k = 0; k < NS; k = k + 1) begin
@@ -455,6 +483,29 @@ module ozp_mont_wrap #(
         slot_count_reg[k] <= slot_count_reg[k] + {{AW{1'b0}}, push && (in_slot == k[0])} -
                              {{AW{1'b0}}, pop && (issue_slot == k[0])};
       end
+    end
+  end
+
+  // FIFO CONSISTENCY
+  // The two slot counts must add up to the entries between the pointers, and
+  // a queued row must never wait long for a beat or a held beat for its row.
+  // Either failure means a pointer, a count or a descriptor was upset. The
+  // FIFO is then emptied and both slots report a detection, because the
+  // entries can no longer be told apart by slot and a flush of one slot
+  // would leave the FIFO stuck for the other.
+  assign held_sum = {1'b0, slot_count_reg[0]} + {1'b0, slot_count_reg[1]};
+  assign held_ptr = {1'b0, wr_ptr_reg - rd_ptr_reg};
+  assign held_bad = (held_sum != {1'b0, held_ptr});
+  assign stalled  = (run_active_reg && (run_src_reg == SRC_WRAP) && fifo_empty) ||
+                    (!fifo_empty && !desc_valid && !(run_active_reg && (run_src_reg == SRC_WRAP)));
+
+  always @(posedge clk) begin
+    if (!rst_n || fifo_bad_reg) begin
+      stall_reg    <= {STALL_W{1'b0}};
+      fifo_bad_reg <= 1'b0;
+    end else begin
+      stall_reg    <= stalled ? stall_reg + 1'b1 : {STALL_W{1'b0}};
+      fifo_bad_reg <= held_bad || (stall_reg == STALL_LIMIT);
     end
   end
 
@@ -654,6 +705,95 @@ module ozp_mont_wrap #(
   assign out_b     = cut_out_valid ? cut_out_b : out_b_reg;
   assign out_n     = cut_out_valid ? cut_out_n : out_n_reg;
   assign out_t     = cut_out_t;
+
+  // BEAT COUNTS
+  // Every row that leaves the last element for element 0, and every row that
+  // enters element 0, carries exactly len beats, the first and the last
+  // flagged. The beats are sampled one cycle late, off the entry path. A
+  // killed slot's rows may be cut short, so its counts are held cleared.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid_reg <= 1'b0;
+      head_valid_reg  <= 1'b0;
+    end else begin
+      entry_valid_reg <= in_valid && !in_result;
+      head_valid_reg  <= out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_slot_reg  <= in_slot;
+    entry_first_reg <= in_first;
+    entry_last_reg  <= in_last;
+    head_slot_reg   <= out_slot;
+    head_first_reg  <= out_first;
+    head_last_reg   <= out_last;
+  end
+
+  // A first beat must open a row and a last beat must be its len-th
+  function automatic row_beat_bad;
+    input first;
+    input last;
+    input open;
+    input [LW-1:0] beats;
+    input [LW-1:0] length;
+    reg [LW-1:0] count;
+    begin
+      count        = first ? {{(LW - 1) {1'b0}}, 1'b1} : beats + 1'b1;
+      row_beat_bad = (first == open) || (last != (count == length));
+    end
+  endfunction
+
+  always @(*) begin
+    for (k = 0; k < NS; k = k + 1) begin
+      beat_bad[k] = (entry_valid_reg && (entry_slot_reg == k[0]) &&
+                     row_beat_bad(entry_first_reg, entry_last_reg, entry_open_reg[k],
+                                  entry_beats_reg[k], len[k*LW+:LW])) ||
+                    (head_valid_reg && (head_slot_reg == k[0]) &&
+                     row_beat_bad(head_first_reg, head_last_reg, head_open_reg[k],
+                                  head_beats_reg[k], len[k*LW+:LW]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_open_reg <= {NS{1'b0}};
+      head_open_reg  <= {NS{1'b0}};
+      for (k = 0; k < NS; k = k + 1) begin
+        entry_beats_reg[k] <= {LW{1'b0}};
+        head_beats_reg[k]  <= {LW{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < NS; k = k + 1) begin
+        if (kill[k]) begin
+          entry_open_reg[k]  <= 1'b0;
+          entry_beats_reg[k] <= {LW{1'b0}};
+        end else if (entry_valid_reg && (entry_slot_reg == k[0])) begin
+          entry_open_reg[k]  <= !entry_last_reg;
+          entry_beats_reg[k] <= entry_first_reg ? {{(LW - 1) {1'b0}}, 1'b1} :
+                                entry_beats_reg[k] + 1'b1;
+        end
+        if (kill[k]) begin
+          head_open_reg[k]  <= 1'b0;
+          head_beats_reg[k] <= {LW{1'b0}};
+        end else if (head_valid_reg && (head_slot_reg == k[0])) begin
+          head_open_reg[k]  <= !head_last_reg;
+          head_beats_reg[k] <= head_first_reg ? {{(LW - 1) {1'b0}}, 1'b1} :
+                               head_beats_reg[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      det_reg <= {NS{1'b0}};
+    end else begin
+      det_reg <= (beat_bad & ~kill) | {NS{fifo_bad_reg}};
+    end
+  end
+
+  assign det = det_reg;
 
   // SLOT OCCUPANCY
   generate

@@ -29,6 +29,12 @@ module ozp_mont_check_sva (
     input wire                  res_parity,
     input wire [          63:0] res_t,
     input wire [          63:0] res_n,
+    input wire                  wr_start,
+    input wire                  wr_parity,
+    input wire                  wr_valid,
+    input wire [          63:0] wr_data,
+    input wire                  wr_end,
+    input wire                  wr_done,
     input wire                  det_valid,
     input wire [           1:0] det_code,
     input wire                  done
@@ -36,6 +42,7 @@ module ozp_mont_check_sva (
 
   localparam int unsigned MODULUS = 65535;
   localparam int LATENCY = 6;  // last result word to done
+  localparam int WR_LATENCY = 3;  // end of the store writes to wr_done
   localparam int LW = `OZP_LEN_W;
 
   // Residues here are true remainders, computed with the modulo operator
@@ -66,6 +73,15 @@ module ozp_mont_check_sva (
   int unsigned          t_mod;
   int unsigned          prev_mod;
   int unsigned          last_a_mod;
+
+  // WRITTEN RESULTS
+  int unsigned          kept_mod     [        0:1];
+  logic                 wr_side;
+  int unsigned          wr_mod;
+  logic                 wr_expect_valid [0:WR_LATENCY-1];
+  logic                 wr_expect_bad   [0:WR_LATENCY-1];
+  logic                 product_det;
+  logic                 wr_det;
 
   // T - 2N, word by word from the bottom
   logic                 borrow;
@@ -117,6 +133,10 @@ module ozp_mont_check_sva (
       last_a_mod <= 1;
       borrow     <= 1'b0;
       n_carry    <= 1'b0;
+      wr_side    <= 1'b0;
+      wr_mod     <= 0;
+      kept_mod[0] <= 0;
+      kept_mod[1] <= 0;
       for (int p = 0; p < 2; p++) begin
         a_bank_mod[p] <= 0;
         b_bank_mod[p] <= 0;
@@ -173,7 +193,16 @@ module ozp_mont_check_sva (
         if (res_last) begin
           prev_mod   <= t_now;
           last_a_mod <= a_now;
+          kept_mod[res_parity] <= t_total;
         end
+      end
+
+      // words accepted by the store port
+      if (wr_start) begin
+        wr_side <= wr_parity;
+        wr_mod  <= 0;
+      end else if (wr_valid) begin
+        wr_mod <= add_mod(wr_mod, word_mod(wr_data));
       end
     end
   end
@@ -194,6 +223,25 @@ module ozp_mont_check_sva (
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WR_LATENCY; i++) begin
+        wr_expect_valid[i] <= 1'b0;
+        wr_expect_bad[i]   <= 1'b0;
+      end
+    end else begin
+      wr_expect_valid[0] <= wr_end && !clear;
+      wr_expect_bad[0]   <= wr_mod != kept_mod[wr_side];
+      for (int i = 1; i < WR_LATENCY; i++) begin
+        wr_expect_valid[i] <= wr_expect_valid[i-1] && !clear;
+        wr_expect_bad[i]   <= wr_expect_bad[i-1];
+      end
+    end
+  end
+
+  assign product_det = expect_valid[LATENCY-1] && expect_code[LATENCY-1] != `OZP_DET_NONE;
+  assign wr_det = wr_expect_valid[WR_LATENCY-1] && wr_expect_bad[WR_LATENCY-1];
+
   // DECISIONS
   a_done_latency :
   assert property (@(posedge clk) disable iff (!rst_n) done == expect_valid[LATENCY-1])
@@ -205,14 +253,31 @@ module ozp_mont_check_sva (
         LATENCY
     );
 
+  a_wr_done_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done == wr_expect_valid[WR_LATENCY-1])
+  else
+    $error(
+        "check wr_done=%0d, expected %0d (%0d cycles after the end of the store writes)",
+        wr_done,
+        wr_expect_valid[WR_LATENCY-1],
+        WR_LATENCY
+    );
+
+  // A product decision outranks a read-back mismatch in the same cycle
   a_det_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      det_valid == (expect_valid[LATENCY-1] && expect_code[LATENCY-1] != `OZP_DET_NONE))
-  else $error("check det_valid=%0d, model expects code %0d", det_valid, expect_code[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid == (product_det || wr_det))
+  else
+    $error(
+        "check det_valid=%0d, model expects product code %0d, read-back mismatch %0d",
+        det_valid,
+        expect_code[LATENCY-1],
+        wr_det
+    );
 
   a_det_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      det_code == (expect_valid[LATENCY-1] ? expect_code[LATENCY-1] : `OZP_DET_NONE))
+      det_code == (product_det ? expect_code[LATENCY-1] :
+                   wr_det ? `OZP_DET_RESIDUE : `OZP_DET_NONE))
   else $error("check det_code=%0d, model expects %0d", det_code, expect_code[LATENCY-1]);
 
   c_residue :
@@ -223,5 +288,8 @@ module ozp_mont_check_sva (
 
   c_length :
   cover property (@(posedge clk) disable iff (!rst_n) det_valid && det_code == `OZP_DET_LENGTH);
+
+  c_read_back :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_det);
 
 endmodule
