@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -84,6 +85,7 @@ struct FlushPlan {
   int after_product = 0;  // flush once this many products are accepted
   int delay = 0;          // cycles after that
   bool check_busy = false;
+  bool withdraw = false;  // drop a presented command in the flush cycle, as the sequencer does
   uint64_t due_cycle = 0;
   bool due_known = false;
 };
@@ -368,9 +370,13 @@ class Bench {
         slot.hold = true;
       }
       // a presented command is held to its handshake, so the flush waits for it
-      if (plan.due_known && cycle_ >= plan.due_cycle && !slot.presenting) flush |= 1u << s;
+      if (plan.due_known && cycle_ >= plan.due_cycle && (!slot.presenting || plan.withdraw)) {
+        flush |= 1u << s;
+        slot.presenting = false;
+      }
     }
     top_->flush = flush;
+    top_->cmd_valid = static_cast<uint32_t>(top_->cmd_valid) & ~flush;
   }
 
   // MONITORS
@@ -417,6 +423,8 @@ class Bench {
         int code = static_cast<int>(get_bits(top_->det_code, s * 2, 2));
         if (slot.active && slot.active->range_expected > 0 && code == kDetRange)
           slot.active->range_seen++;
+        else if (det_hook && det_hook(s, code))
+          ;
         else
           fail("slot %d det_valid with code %d on a clean chain", s, code);
       }
@@ -593,13 +601,13 @@ class Bench {
     checked_products_++;
     if (p.plain) {
       if (got != p.result.v)
-        fail("slot %d chain %s L=%d product %d (plain): got ...%s, expected ...%s", s,
+        result_fail("slot %d chain %s L=%d product %d (plain): got ...%s, expected ...%s", s,
            chain.label.c_str(), chain.len(), index, tail_hex(got).c_str(),
            tail_hex(p.result.v).c_str());
       return;
     }
     if (!p.over_range && !(got < mod.two_n))
-      fail("slot %d chain %s L=%d product %d: result ...%s not below 2N", s, chain.label.c_str(),
+      result_fail("slot %d chain %s L=%d product %d: result ...%s not below 2N", s, chain.label.c_str(),
            chain.len(), index, tail_hex(got).c_str());
     Num residue = nmod(got, mod.n);
     Num expect = nmod(p.result.v, mod.n);
@@ -612,7 +620,7 @@ class Bench {
                  h.plain ? " plain" : "", h.fence ? " fence" : "");
         history += step;
       }
-      fail("slot %d chain %s L=%d product %d wrong mod N: got ...%s, expected ...%s; sources%s", s,
+      result_fail("slot %d chain %s L=%d product %d wrong mod N: got ...%s, expected ...%s; sources%s", s,
            chain.label.c_str(), chain.len(), index, tail_hex(got).c_str(),
            tail_hex(expect).c_str(), history.c_str());
       if (getenv("ARRAY_TB_VERBOSE") != nullptr)
@@ -620,7 +628,21 @@ class Bench {
                mod.n.hex().c_str());
     }
     if (p.last && chain.has_final && residue != nmod(chain.final_expect, mod.n))
-      fail("slot %d chain %s: result differs from BN_mod_exp", s, chain.label.c_str());
+      result_fail("slot %d chain %s: result differs from BN_mod_exp", s, chain.label.c_str());
+  }
+
+  // A wrong result is counted instead of failed while a fault case allows it
+  void result_fail(const char* format, ...) {
+    if (wrong_results_allowed) {
+      wrong_results++;
+      return;
+    }
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof(text), format, args);
+    va_end(args);
+    fail("%s", text);
   }
 
   void chain_end(int s) {
@@ -674,6 +696,14 @@ class Bench {
 
  public:
   uint64_t checked_products_ = 0;
+
+  // FAULT CASES
+  // det_hook claims a detection that a fault case expects. While
+  // wrong_results_allowed is set, a written result that differs from the model
+  // is counted in wrong_results instead of failing.
+  std::function<bool(int, int)> det_hook;
+  bool wrong_results_allowed = false;
+  int wrong_results = 0;
 };
 
 #endif

@@ -10,6 +10,7 @@
 #include "array_bench.h"
 #include "array_chain.h"
 #include "array_ref.h"
+#include "check_cases.h"
 #include "verilated.h"
 
 namespace {
@@ -627,6 +628,7 @@ void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
     test_flush_edges(suite, bench, 17);
     test_reset(suite, bench, 5);
   }
+  check_cases::run_all(bench, [&](const char* name) { report(suite, bench, name); });
   test_measure(suite, bench);
   test_checkers(suite, bench);
   printf("  products checked: %llu\n", static_cast<unsigned long long>(bench.checked_products_));
