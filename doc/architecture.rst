@@ -378,16 +378,64 @@ product.
   ``slot_free`` rises within 4 L + 2 ``NUM_PE`` + 300 cycles of the flush. A
   flushed chain gives no ``chain_done``. From the flush cycle on the slot issues
   no new store request.
-* ``det_valid`` and ``det_code`` report a residue, range or length detection of
-  the slot's current product. ``slot_ctx`` names the owning context.
+* ``det_valid`` and ``det_code`` report a detection of the slot's chain.
+  ``slot_ctx`` names the owning context. The sources are listed below.
 * ``busy_count`` counts column beats entering an element (L per row),
   including rows of a slot being flushed.
 * ``cmd_ready`` depends on the command type. START is taken only while
   ``slot_free`` is high, PRODUCT only while a chain runs and the queue has room.
 * KEEP repeats the previous product's A operand, also when that was RESULT or
   ONE. RESULT and PREV after a plain product take its high L words.
-* There is at most one ``det_valid`` pulse per product, with the priority
-  RESIDUE, RANGE, LENGTH, and it comes before that product's ``chain_done``.
+* A product written to the store counts as written, for ``chain_done``, fences
+  and buffer reuse, only 3 cycles after its last store write was accepted,
+  when its read-back compare has ended.
+
+Detections of a slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Code
+     - Pulses
+   * - Residue, range and length checks of a product
+     - RESIDUE, RANGE, LENGTH
+     - at most one per product, before its ``chain_done``
+   * - Read-back of a written result
+     - RESIDUE
+     - at most one per written product, before its ``chain_done``
+   * - Beat count of a row at the wrap entry or at element 0, wrap FIFO consistency
+     - LENGTH
+     - at most one per chain
+
+When two sources meet in one cycle the slot gives one pulse, with the code of
+the first row of the table. Every detection of a running chain comes before
+the ``chain_done`` of the product it concerns.
+
+We check the rows themselves at two points, where the last element hands a row
+to the wrap and where element 0 takes a row. Every row of a slot that is not
+being flushed must carry exactly L beats, the first flagged first and the last
+flagged last. A beat outside a row, a first beat inside one, or a last flag on
+any beat but the L-th is a LENGTH detection of that slot. The counts of a slot
+are held cleared while it is flushed, because its rows may then be cut short.
+The row counter of the product check cannot see these faults, since a row with
+a spurious or missing beat still counts as one row.
+
+The wrap FIFO is shared by both slots, so a flush of one slot must never leave
+it in a state that stops the other. The rule is:
+
+* A flush of a slot needs nothing from the FIFO. That slot's queued rows keep
+  their per-entry slot tag and last flag, are issued to element 0 as usual and
+  leave the ring there as result rows, so its per-slot count returns to zero.
+* The wrap checks its FIFO every cycle. The two per-slot counts must add up to
+  the entries between the write and read pointers, a queued row being issued
+  must not find the FIFO empty for 4 cycles, and held entries must not wait 4
+  cycles without a row descriptor or a row in progress.
+* When any of these fails, the wrap empties the FIFO (pointers, counts, row
+  descriptors and the row in progress) in the next cycle and raises a LENGTH
+  detection on both slots. The fault manager stops both contexts, the
+  sequencer flushes both slots, and both jobs are retried. A slot without a
+  chain reports nothing.
 * The slot zeroes its buffers in 256 cycles after ``chain_done``, after a flush
   and after reset, before ``slot_free`` rises.
 
@@ -829,15 +877,43 @@ Slot buffers and checks
 
 * Each slot has a modulus buffer, a result buffer of 130 words, double-buffered
   A and B stages, and n'.
-* Residue check: per product the slot accumulates residues mod 2^16 − 1 of A, B,
-  N, Q = Σ q_i and T. Because R ≡ 1 there, A·B + Q·N ≡ T must hold (A·B ≡ T for
-  plain products). The residues of A, B and N are taken where those values are
-  loaded or produced, never from the buffers that feed the multipliers. The
-  three checks of a product end 6 cycles after its last result word, when the
-  check raises ``done``, and a detection raises ``det_valid`` in that cycle.
+* Residue check: described below.
 * Range check: each Montgomery result is compared with 2N as it streams out.
 * Length check: a second row counter per slot is compared with L when a product
   ends, so a product that ends a row early is a detection.
+
+Residue check
+-------------
+
+Per product the slot accumulates residues mod 2^16 − 1 of A, B, N, Q = Σ q_i
+and T. Because R ≡ 1 there, A·B + Q·N ≡ T must hold. For a plain product the
+quotients are zero and T includes the low half, so A·B ≡ T. The three checks of
+a product end 6 cycles after its last result word, when the check raises
+``done``, and a detection raises ``det_valid`` in that cycle.
+
+Operand residues are taken where the values are loaded or produced, never from
+the buffers that feed the multipliers:
+
+* STORE and STAGE operands are summed from the store read data as the stage is
+  loaded.
+* RESULT and PREV operands carry the previous product's T residue, summed from
+  the result words as they leave the array. This holds whether the words reach
+  the next product straight from an element's result tap (a chained first row,
+  or squaring A words taken from the tap) or from the slot's result copies. A
+  copy upset after the residue was taken therefore makes the next product's
+  identity fail.
+* KEEP carries the A residue of the product before it, also when that was
+  RESULT or ONE.
+* ONE has residue 1.
+
+A result is also checked on its way to the store. The folded T residue of each
+product is kept per parity until the product is written. The check sums every
+word that the store port accepts for a written product and compares the sum
+with the kept residue 3 cycles after the last write was accepted. A mismatch is
+a RESIDUE detection, and the product counts as written only after the compare.
+This covers the result buffers, the write queue and the port register, which
+the product identity cannot see once its residue is taken. From the store on,
+the word is covered by its SECDED code.
 
 Auxiliary ALU
 =============
