@@ -12,11 +12,6 @@
 #include "array_chain.h"
 #include "array_ref.h"
 
-// Directed flips into the array's result buffer, element 0 entry and wrap
-// FIFO. Each case runs the flip on live chains, acts on a detection as the
-// sequencer does (flush of the slot), and then runs clean chains on the same
-// slots to show that the array recovers.
-
 namespace check_cases {
 
 constexpr int kDetResidue = 1;
