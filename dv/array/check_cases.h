@@ -297,16 +297,32 @@ inline void read_pointer(Bench& bench) {
   expect_detection(bench, seen, name, 1, kDetLength, 8, fired);
 }
 
-template <typename Report>
-void run_all(Bench& bench, Report report) {
-  result_word(bench);
-  report("readback_flip");
-  head_beat(bench, true);
-  report("element0_beat_drop");
-  head_beat(bench, false);
-  report("element0_beat_extra");
-  read_pointer(bench);
-  report("wrap_pointer_flip");
+inline const std::vector<std::string>& case_names() {
+  static const std::vector<std::string> names = {"readback_flip", "element0_beat_drop",
+                                                 "element0_beat_extra", "wrap_pointer_flip"};
+  return names;
+}
+
+// Runs the cases that wanted(name) selects, each closed by report(name)
+template <typename Report, typename Wanted>
+void run_all(Bench& bench, Report report, Wanted wanted) {
+  const std::vector<std::string>& names = case_names();
+  if (wanted(names[0].c_str())) {
+    result_word(bench);
+    report(names[0].c_str());
+  }
+  if (wanted(names[1].c_str())) {
+    head_beat(bench, true);
+    report(names[1].c_str());
+  }
+  if (wanted(names[2].c_str())) {
+    head_beat(bench, false);
+    report(names[2].c_str());
+  }
+  if (wanted(names[3].c_str())) {
+    read_pointer(bench);
+    report(names[3].c_str());
+  }
 }
 
 }  // namespace check_cases

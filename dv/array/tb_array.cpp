@@ -628,7 +628,9 @@ void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
     test_flush_edges(suite, bench, 17);
     test_reset(suite, bench, 5);
   }
-  check_cases::run_all(bench, [&](const char* name) { report(suite, bench, name); });
+  check_cases::run_all(
+      bench, [&](const char* name) { report(suite, bench, name); },
+      [](const char*) { return true; });
   test_measure(suite, bench);
   test_checkers(suite, bench);
   printf("  products checked: %llu\n", static_cast<unsigned long long>(bench.checked_products_));
