@@ -12,6 +12,7 @@
 #include "array_chain.h"
 #include "Vozp_mont_array__Dpi.h"
 #include "array_ref.h"
+#include "check_cases.h"
 #include "verilated.h"
 
 // PARAMETER DROP, DRIVEN FROM THE BOUND INJECTOR
@@ -179,7 +180,7 @@ std::shared_ptr<Chain> modexp_chain(Rng& rng, std::shared_ptr<Modulus> mod, int 
 }
 
 // TESTS
-// Names that --case accepts, as each case reports them
+// Names that --case accepts, as each case reports them, besides check_cases::case_names()
 const char* const kCaseNames[] = {
     "single_products", "keep_sources", "range_check", "lengths", "both_slots", "modexp",
     "flush_mid_chain", "flush_alone", "flush_edges", "reset_mid_traffic", "row_rate",
@@ -717,6 +718,9 @@ void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
     if (suite.wanted({"flush_edges"})) test_flush_edges(suite, bench, 17);
     if (suite.wanted({"reset_mid_traffic"})) test_reset(suite, bench, 5);
   }
+  check_cases::run_all(
+      bench, [&](const char* name) { report(suite, bench, name); },
+      [&](const char* name) { return suite.wanted({name}); });
   if (suite.wanted({"row_rate", "busy_interleaved_17", "busy_interleaved_33", "measure"}))
     test_measure(suite, bench);
   if (suite.wanted({"checkers_fire"})) test_checkers(suite, bench);
@@ -787,6 +791,7 @@ int main(int argc, char** argv) {
   for (const auto& name : suite.cases) {
     bool known = false;
     for (const char* case_name : kCaseNames) known = known || name == case_name;
+    for (const auto& case_name : check_cases::case_names()) known = known || name == case_name;
     if (!known) {
       printf("FAIL case %s (no such case)\n", name.c_str());
       suite.failed++;
