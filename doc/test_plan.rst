@@ -499,6 +499,131 @@ too high), and each fails on it. The scrub property is also a concurrent
 assertion in the bound checker of the fault manager, so it runs in every
 top-level test. Liveness (every fetched descriptor completes) is not proved.
 
+Coverage
+========
+
+The top-level, array and ALU test builds carry Verilator line coverage
+(``--coverage-line``) and the cover points below (``--coverage-user``). This is
+the default (``COVERAGE=1``), so ``make test`` writes the data and ``make
+coverage`` only merges and reports it. Every model writes one file into
+``build/cov/dat`` when its testbench ends it, which for the top level is one
+file per case. ``verilator_coverage`` merges them into an lcov file, and
+``dv/cov/report.py`` prints lines and branches per RTL file, per unit (the
+``rtl/*.f`` lists) and in total. ``make coverage-run`` runs the three test
+targets instrumented and then reports, and ``COVERAGE=0`` gives the plain
+builds.
+
+The figures count the files in ``rtl/`` except the macro simulation models in
+``rtl/models``, over every instance of a module. A line is a source line that
+holds a statement of a Verilator line point (a block, a case item, an if or an
+else arm), and it is hit when any of its points ran. A branch is one arm of an
+``if`` (the ``else`` arm counts even when it is not written) or of a ``?:``
+inside an ``always`` block, as Verilator's branch points and the ``BRDA``
+records of the lcov file give them. Continuous assignments have no branch, and
+a case item counts as lines only.
+
+``make coverage`` fails when:
+
+* lines or branches are below 90 % in total,
+* a test bench wrote no file, or a file is older than the newest RTL file,
+* a row of ``dv/cov/exclusions.tsv`` names a file or line that does not exist,
+  a first line whose text no longer matches, or a line that is not a coverage
+  point, or has no reason,
+* a cover point listed below is absent from the data or not hit in every
+  instance, or a ``cp_`` point in the data is not listed.
+
+Exclusions
+----------
+
+A row of ``dv/cov/exclusions.tsv`` gives the file, a line or range, the text of
+its first line and the reason, separated by tabs. Only code that cannot be
+reached by design is excluded, such as a defensive default, and each row says
+why. Excluded lines leave both the line and the branch counts.
+
+Cover points
+------------
+
+The points are ``cover property`` statements in ``dv/sva/ozp_cover.sv``,
+bound into ``ozp_pka``. A job is counted at its hand-off to the sequencer and a
+completion when the sequencer's done is taken. A point inside a generate loop
+is hit only when every one of its instances is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Condition
+     - Cases expected to reach it
+   * - ``cp_job_modexp``, ``cp_job_multiexp``, ``cp_job_modmul``
+     - a job of that opcode without FOLD
+     - ``modexp_*``, ``multiexp_*``, ``modmul_*``
+   * - ``cp_job_crt``
+     - a CRT job
+     - ``crt_*``
+   * - ``cp_job_fold_modexp``, ``cp_job_fold_multiexp``, ``cp_job_fold_modmul``
+     - a FOLD job of that opcode
+     - ``fold_*``, ``timing_fold_*``
+   * - ``cp_job_window``
+     - a MODEXP, CRT or MULTIEXP job at each w from 1 to 5 (five instances)
+     - ``modexp_s1``
+   * - ``cp_job_one_word``, ``cp_job_max_words``
+     - a MODEXP with a 1-word and with a 64-word modulus
+     - ``modexp_s1``, ``modexp_s64_*``
+   * - ``cp_job_r2_supplied``, ``cp_job_r2_absent``
+     - a job with FLAGS.R2N set and clear
+     - ``modexp_s64_short``, ``modexp_s64_no_r2``
+   * - ``cp_job_crt_unequal``
+     - a CRT job with P_WORDS unlike Q_WORDS
+     - ``crt_small``
+   * - ``cp_done_status``
+     - a completion with each status code from OK to ABORTED (fourteen instances)
+     - ``args``, ``bus_errors``, ``crt_verify``, ``fault_ecc_double``, ``watchdog``, ``abort``, and a job that fails its retry with FAULT_RESIDUE or FAULT_RANGE
+   * - ``cp_done_retried_ok``, ``cp_done_retried_fault``
+     - a completion with RETRIED and OK, and with RETRIED and an error
+     - ``fault_residue``, ``crt_verify``
+   * - ``cp_det_residue``, ``cp_det_range``, ``cp_det_length``
+     - an array detection of that kind
+     - ``fault_residue``, a flip that leaves a product at or above 2N, ``fault_length_check``
+   * - ``cp_det_alu``
+     - an ALU detection
+     - a fault in the ALU at the top level
+   * - ``cp_det_verify``
+     - a failed CRT verification
+     - ``crt_verify``
+   * - ``cp_ecc_corrected``, ``cp_ecc_double``
+     - a corrected single-bit and a double-bit store error
+     - ``fault_ecc_single``, ``fault_ecc_double``
+   * - ``cp_ecc_double_four_live``
+     - a double-bit error while all four contexts hold jobs
+     - ``fault_ecc_double``
+   * - ``cp_watchdog``, ``cp_slot_flush``, ``cp_retry``
+     - a watchdog expiry, a slot flush and a retry
+     - ``watchdog``, ``fault_lost_row_*``, ``fault_residue``
+   * - ``cp_ctx_four_live``, ``cp_slots_both_busy``
+     - four contexts holding jobs, and both array slots taken, at once
+     - ``rings_four``, ``share_4096_256``
+   * - ``cp_ring_completion``
+     - a completion on each of the eight rings (eight instances)
+     - ``rings_eight``
+   * - ``cp_ring_cq_full``
+     - an enabled ring with a pending descriptor and a full completion ring, on each of the eight rings (eight instances)
+     - ``cq_full``
+   * - ``cp_ring_both_classes``
+     - a ring selected while both priority classes wait
+     - ``priority``
+   * - ``cp_ring_abort_busy``, ``cp_ring_abort_job``, ``cp_ring_reset``
+     - an abort of a busy ring, an abort that reaches a running job, a ring reset
+     - ``abort``, ``abort_random``, ``ring_reset``
+   * - ``cp_bus_desc_error``, ``cp_bus_load_error``, ``cp_bus_store_error``, ``cp_bus_cpl_error``
+     - SLVERR or DECERR on a descriptor read, an operand load, a result write and a completion write
+     - ``bus_errors``, ``cq_error``, and a write error in the middle of a result
+   * - ``cp_reset_busy``, ``cp_reset_first_access``
+     - block reset while a ring is busy, and a register access in the first cycle after reset
+     - ``reset_*``, ``registers``
+   * - ``cp_init_done``, ``cp_irq``
+     - the end of the store scrub, and a rising interrupt
+     - every case, ``random_irq_clear``
+
 Planned cases
 =============
 

@@ -7,6 +7,7 @@ ALU_DIR          := dv/alu
 ALU_BUILD        := $(BUILD)/alu
 ALU_SEED         ?= wagtail
 ALU_RUN_ARGS     ?=
+ALU_VFLAGS_EXTRA ?=
 ALU_SVA          := dv/sva/ozp_aux_alu_sva.sv $(ALU_DIR)/ozp_alu_buf_chk.sv \
                     $(ALU_DIR)/ozp_alu_fault_inject.sv
 ALU_VFLAGS       := --cc --exe --build -O2 --build-jobs 2 --assert \
@@ -24,7 +25,7 @@ TEST_TARGETS += test-alu
 
 alu-build:
 	@mkdir -p $(ALU_BUILD)
-	@$(VERILATOR) $(ALU_VFLAGS) --top-module ozp_aux_alu \
+	@$(VERILATOR) $(ALU_VFLAGS) $(ALU_VFLAGS_EXTRA) --top-module ozp_aux_alu \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/array" -LDFLAGS -lcrypto \
 	  --Mdir $(ALU_BUILD)/obj -o Vtb_alu \
 	  -f rtl/common.f rtl/ozp_mul16.v $(ALU_RAM) -f rtl/alu.f $(ALU_SVA) $(ALU_DIR)/tb_alu.cpp \
