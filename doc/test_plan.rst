@@ -514,18 +514,22 @@ targets instrumented and then reports, and ``COVERAGE=0`` gives the plain
 builds.
 
 The figures count the files in ``rtl/`` except the macro simulation models in
-``rtl/models``, over every instance of a module. A line is a source line that
-holds a statement of a Verilator line point (a block, a case item, an if or an
-else arm), and it is hit when any of its points ran. A branch is one arm of an
-``if`` (the ``else`` arm counts even when it is not written) or of a ``?:``
-inside an ``always`` block, as Verilator's branch points and the ``BRDA``
-records of the lcov file give them. Continuous assignments have no branch, and
-a case item counts as lines only.
+``rtl/models``, and a point is hit when any instance of its module reached it.
+
+* A line is a source line inside a Verilator line point (an ``always`` or
+  ``initial`` block, a case item, an ``if`` or ``else`` arm), taken from the
+  ``DA`` records of the lcov file. Continuous assignments carry no line point,
+  so only procedural code is measured.
+* A branch is a Verilator branch point: either arm of an ``if`` (the ``else``
+  arm counts even when it is not written) or of a ``?:`` inside an ``always``
+  block. The report reads them from the merged ``.dat`` file, because the lcov
+  file also lists every line with several points as a branch. A case item is
+  counted as lines only.
 
 ``make coverage`` fails when:
 
 * lines or branches are below 90 % in total,
-* a test bench wrote no file, or a file is older than the newest RTL file,
+* a testbench wrote no file, or a file is older than the newest RTL file,
 * a row of ``dv/cov/exclusions.tsv`` names a file or line that does not exist,
   a first line whose text no longer matches, or a line that is not a coverage
   point, or has no reason,
@@ -546,7 +550,9 @@ Cover points
 The points are ``cover property`` statements in ``dv/sva/ozp_cover.sv``,
 bound into ``ozp_pka``. A job is counted at its hand-off to the sequencer and a
 completion when the sequencer's done is taken. A point inside a generate loop
-is hit only when every one of its instances is.
+is hit only when every one of its instances is, so the files are written per
+instance. Data in which Verilator merged the instances of a generate loop fails
+the point.
 
 .. list-table::
    :header-rows: 1

@@ -66,7 +66,7 @@ coverage:
 	@$(VERILATOR_COV) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	python3 $(COV_DIR)/report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \
 	  --exclusions $(COV_DIR)/exclusions.tsv --plan doc/test_plan.rst --threshold $(COV_THRESHOLD) \
-	  $(foreach b,$(COV_BENCHES),--bench $(b)=$(COV_BUILD)/$(b).info)
+	  $(foreach b,$(COV_BENCHES),--bench $(b)=$(COV_BUILD)/$(b))
 
 # The instrumented tests and the report in one step
 coverage-run:

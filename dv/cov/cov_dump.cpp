@@ -22,5 +22,7 @@ extern "C" void ozp_cov_write(const char* name) {
   VerilatedContext* context = scope ? scope->symsp()->_vm_contextp__ : Verilated::threadContextp();
   char file[512];
   snprintf(file, sizeof file, "%s/%s_%d_%u.dat", dir, name, int(getpid()), count++);
+  // Keep instances apart, so that every instance of a generated cover point is judged.
+  context->coveragep()->forcePerInstance(true);
   context->coveragep()->write(file);
 }

@@ -19,7 +19,7 @@ class Failure(Exception):
 
 # LCOV
 def read_info(path):
-    """Per source file: {line: count} and {(line, block, branch): count}."""
+    """Per source file: {line: count} and an empty branch map, filled from the .dat file."""
     files = {}
     current = None
     with open(path) as info:
@@ -37,12 +37,7 @@ def read_info(path):
             elif key == "DA":
                 fields = value.split(",")
                 current[0][int(fields[0])] = current[0].get(int(fields[0]), 0) + int(fields[1])
-            elif key == "BRDA":
-                fields = value.split(",")
-                count = 0 if fields[3] == "-" else int(fields[3])
-                branch = (int(fields[0]), fields[1], fields[2])
-                current[1][branch] = current[1].get(branch, 0) + count
-            elif key in ("BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH"):
+            elif key in ("BRDA", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH"):
                 continue
             else:
                 raise Failure(f"{path}:{number}: unparsed line: {line}")
@@ -116,9 +111,11 @@ def plan_points(path):
     return names
 
 
-def read_user_points(path):
-    """Every user point of a merged .dat file as (label, hierarchy, count)."""
+def read_dat(path):
+    """User points as (label, hierarchy, count), and branch points per source file
+    as {(line, column, arm): count} summed over instances."""
     points = []
+    branches = collections.defaultdict(dict)
     with open(path, encoding="latin-1") as dat:
         for number, raw in enumerate(dat, 1):
             if raw.startswith("#"):
@@ -127,10 +124,21 @@ def read_user_points(path):
             if not match:
                 raise Failure(f"{path}:{number}: unparsed line")
             fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01")[1:])
-            if not fields.get("page", "").startswith("v_user"):
-                continue
-            points.append((fields.get("o", ""), fields.get("h", ""), int(match.group(2))))
-    return points
+            count = int(match.group(2))
+            page = fields.get("page", "")
+            if page.startswith("v_user"):
+                points.append((fields.get("o", ""), fields.get("h", ""), count))
+            elif page.startswith("v_branch"):
+                key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+                arms = branches[fields["f"]]
+                arms[key] = arms.get(key, 0) + count
+    return points, branches
+
+
+def add_branches(files, branches):
+    for name, arms in branches.items():
+        if name in files:
+            files[name][1].update(arms)
 
 
 # FIGURES
@@ -207,7 +215,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/cov/exclusions.tsv")
     parser.add_argument("--plan", default="doc/test_plan.rst")
     parser.add_argument("--bench", action="append", default=[],
-                        help="NAME=FILE, an lcov file of one testbench, printed for information")
+                        help="NAME=PREFIX, the .info and .dat files of one testbench, printed for information")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--missed", type=int, default=25, help="missed line runs to print")
     args = parser.parse_args()
@@ -220,7 +228,8 @@ def main():
         excluded, errors = read_exclusions(args.exclusions, files)
         failures += errors
         listed = plan_points(args.plan)
-        user = read_user_points(args.dat)
+        user, branches = read_dat(args.dat)
+        add_branches(files, branches)
     except (Failure, OSError) as error:
         print(f"FAIL {error}")
         print("coverage: FAIL")
@@ -238,9 +247,11 @@ def main():
     lh, lt, bh, bt, ex = total(rows.values())
     print()
     for entry in args.bench:
-        bench, _, path = entry.partition("=")
+        bench, _, prefix = entry.partition("=")
         try:
-            bench_rows = figures(rtl_files(read_info(path)), excluded)
+            bench_files = rtl_files(read_info(prefix + ".info"))
+            add_branches(bench_files, read_dat(prefix + ".dat")[1])
+            bench_rows = figures(bench_files, excluded)
         except (Failure, OSError) as error:
             failures.append(f"bench {bench}: {error}")
             continue
@@ -269,6 +280,11 @@ def main():
         if not instances:
             failures.append(f"cover point {name} is not in the coverage data")
             print(f"cover {name}: absent")
+            continue
+        merged = [h for h, _ in instances if "__BRA__*__KET__" in h or "[*]" in h]
+        if merged:
+            failures.append(f"cover point {name} has generate instances merged into one count")
+            print(f"cover {name}: instances merged ({merged[0]}), so every instance cannot be judged")
             continue
         cold = [h for h, c in instances if not c]
         hits = sum(c for _, c in instances)
