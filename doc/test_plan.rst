@@ -630,6 +630,90 @@ the point.
      - the end of the store scrub, and a rising interrupt
      - every case, ``random_irq_clear``
 
+Results
+-------
+
+One run on this machine of the CI top-level cases (``ci.list`` and
+``fault.list``, each case as its own process with ``--only``, two at a time, on
+the instrumented model that ``make test-top`` builds), ``make test-array`` and
+``make test-alu`` with ``COVERAGE=1``, reported by ``make coverage``, gave the
+following. The RTL was that of the merge before the coverage work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (file list)
+     - Lines
+     - Branches
+     - Excluded lines
+   * - ``alu``
+     - 728 / 728 (100.0 %)
+     - 220 / 220 (100.0 %)
+     - 0
+   * - ``array``
+     - 838 / 839 (99.9 %)
+     - 343 / 346 (99.1 %)
+     - 30
+   * - ``common``
+     - 42 / 42 (100.0 %)
+     - 22 / 22 (100.0 %)
+     - 0
+   * - ``dma``
+     - 358 / 367 (97.5 %)
+     - 145 / 152 (95.4 %)
+     - 0
+   * - ``fault``
+     - 123 / 125 (98.4 %)
+     - 46 / 48 (95.8 %)
+     - 0
+   * - ``opstore``
+     - 75 / 75 (100.0 %)
+     - 14 / 14 (100.0 %)
+     - 0
+   * - ``regs``
+     - 372 / 372 (100.0 %)
+     - 162 / 168 (96.4 %)
+     - 2
+   * - ``seq``
+     - 1,560 / 1,565 (99.7 %)
+     - 319 / 322 (99.1 %)
+     - 2
+   * - Total
+     - 4,096 / 4,113 (99.6 %)
+     - 1,271 / 1,292 (98.4 %)
+     - 34
+
+The top-level cases alone reach 4,096 lines and 1,268 branches, so the unit
+tests add three branches. ``make coverage`` still failed, for two reasons:
+
+* No case raises an array RANGE detection or an ALU detection at the top level
+  (``cp_det_range``, ``cp_det_alu``). ``fault_length_check`` reaches the LENGTH
+  detection, but it turns assertions off across it, which also stops the cover
+  property from counting (``cp_det_length``).
+* The top-level model of this run was built before the files were written per
+  instance, so ``cp_job_window``, ``cp_done_status``, ``cp_ring_completion``
+  and ``cp_ring_cq_full`` could not be judged. Every other point was hit.
+
+The missed lines are a store read of a result that meets a double-bit error
+(``ozp_dma_wr``, ``ozp_exp_ctx``), a load with no beats (``ozp_dma_unpack``),
+the range detection (``ozp_fault_mgr``, ``ozp_fault_ctx``), a split FOLD table
+(``ozp_exp_fold``), a chain that ends while its program still runs
+(``ozp_exp_engine``) and the idle arm of a slot's load state
+(``ozp_mont_slot``). Most missed branches are arms in which a handshake is not
+taken at once (``ozp_ring_mgr``, ``ozp_regs``).
+
+Cost
+----
+
+The instrumented top-level model ran ``modexp_s16``, ``crt_small`` and
+``multiexp_s4`` in 180.5 s of CPU time against 144.6 s for the plain model
+(25 % more), both on the same loaded machine at the same time. Its build took
+49.9 minutes of CPU time against 9.3 minutes, because of the compile of the
+instrumented code. One build and one run in ``make test`` is still cheaper
+than a second build and a second run of the same cases, so coverage is on in
+``make test`` and ``make coverage`` only merges (about 8 s). Builds that do not
+feed the report, such as the mutant runs, pass ``COVERAGE=0``.
+
 Planned cases
 =============
 
