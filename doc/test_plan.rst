@@ -499,6 +499,221 @@ too high), and each fails on it. The scrub property is also a concurrent
 assertion in the bound checker of the fault manager, so it runs in every
 top-level test. Liveness (every fetched descriptor completes) is not proved.
 
+Coverage
+========
+
+The top-level, array and ALU test builds carry Verilator line coverage
+(``--coverage-line``) and the cover points below (``--coverage-user``). This is
+the default (``COVERAGE=1``), so ``make test`` writes the data and ``make
+coverage`` only merges and reports it. Every model writes one file into
+``build/cov/dat`` when its testbench ends it, which for the top level is one
+file per case. ``verilator_coverage`` merges them into an lcov file, and
+``dv/cov/report.py`` prints lines and branches per RTL file, per unit (the
+``rtl/*.f`` lists) and in total. ``make coverage-run`` runs the three test
+targets instrumented and then reports, and ``COVERAGE=0`` gives the plain
+builds.
+
+The figures count the files in ``rtl/`` except the macro simulation models in
+``rtl/models``, and a point is hit when any instance of its module reached it.
+
+* A line is a source line inside a Verilator line point (an ``always`` or
+  ``initial`` block, a case item, an ``if`` or ``else`` arm), taken from the
+  ``DA`` records of the lcov file. Continuous assignments carry no line point,
+  so only procedural code is measured.
+* A branch is a Verilator branch point: either arm of an ``if`` (the ``else``
+  arm counts even when it is not written) or of a ``?:`` inside an ``always``
+  block. The report reads them from the merged ``.dat`` file, because the lcov
+  file also lists every line with several points as a branch. A case item is
+  counted as lines only.
+
+``make coverage`` fails when:
+
+* lines or branches are below 90 % in total,
+* a testbench wrote no file, or a file is older than the newest RTL file,
+* a row of ``dv/cov/exclusions.tsv`` names a file or line that does not exist,
+  a first line whose text no longer matches, or a line that is not a coverage
+  point, or has no reason,
+* a cover point listed below is absent from the data or not hit in every
+  instance, or a ``cp_`` point in the data is not listed.
+
+Exclusions
+----------
+
+A row of ``dv/cov/exclusions.tsv`` gives the file, a line or range, the text of
+its first line and the reason, separated by tabs. Only code that cannot be
+reached by design is excluded, such as a defensive default, and each row says
+why. Excluded lines leave both the line and the branch counts.
+
+Cover points
+------------
+
+The points are ``cover property`` statements in ``dv/sva/ozp_cover.sv``,
+bound into ``ozp_pka``. A job is counted at its hand-off to the sequencer and a
+completion when the sequencer's done is taken. A point inside a generate loop
+is hit only when every one of its instances is, so the files are written per
+instance. Data in which Verilator merged the instances of a generate loop fails
+the point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Condition
+     - Cases expected to reach it
+   * - ``cp_job_modexp``, ``cp_job_multiexp``, ``cp_job_modmul``
+     - a job of that opcode without FOLD
+     - ``modexp_*``, ``multiexp_*``, ``modmul_*``
+   * - ``cp_job_crt``
+     - a CRT job
+     - ``crt_*``
+   * - ``cp_job_fold_modexp``, ``cp_job_fold_multiexp``, ``cp_job_fold_modmul``
+     - a FOLD job of that opcode
+     - ``fold_*``, ``timing_fold_*``
+   * - ``cp_job_window``
+     - a MODEXP, CRT or MULTIEXP job at each w from 1 to 5 (five instances)
+     - ``modexp_s1``
+   * - ``cp_job_one_word``, ``cp_job_max_words``
+     - a MODEXP with a 1-word and with a 64-word modulus
+     - ``modexp_s1``, ``modexp_s64_*``
+   * - ``cp_job_r2_supplied``, ``cp_job_r2_absent``
+     - a job with FLAGS.R2N set and clear
+     - ``modexp_s64_short``, ``modexp_s64_no_r2``
+   * - ``cp_job_crt_unequal``
+     - a CRT job with P_WORDS unlike Q_WORDS
+     - ``crt_small``
+   * - ``cp_done_status``
+     - a completion with each status code from OK to ABORTED (fourteen instances)
+     - ``args``, ``bus_errors``, ``crt_verify``, ``fault_ecc_double``, ``watchdog``, ``abort``, and a job that fails its retry with FAULT_RESIDUE or FAULT_RANGE
+   * - ``cp_done_retried_ok``, ``cp_done_retried_fault``
+     - a completion with RETRIED and OK, and with RETRIED and an error
+     - ``fault_residue``, ``crt_verify``
+   * - ``cp_det_residue``, ``cp_det_range``, ``cp_det_length``
+     - an array detection of that kind
+     - ``fault_residue``, a flip that leaves a product at or above 2N, ``fault_length_check``
+   * - ``cp_det_alu``
+     - an ALU detection
+     - a fault in the ALU at the top level
+   * - ``cp_det_verify``
+     - a failed CRT verification
+     - ``crt_verify``
+   * - ``cp_ecc_corrected``, ``cp_ecc_double``
+     - a corrected single-bit and a double-bit store error
+     - ``fault_ecc_single``, ``fault_ecc_double``
+   * - ``cp_ecc_double_four_live``
+     - a double-bit error while all four contexts hold jobs
+     - ``fault_ecc_double``
+   * - ``cp_watchdog``, ``cp_slot_flush``, ``cp_retry``
+     - a watchdog expiry, a slot flush and a retry
+     - ``watchdog``, ``fault_lost_row_*``, ``fault_residue``
+   * - ``cp_ctx_four_live``, ``cp_slots_both_busy``
+     - four contexts holding jobs, and both array slots taken, at once
+     - ``rings_four``, ``share_4096_256``
+   * - ``cp_ring_completion``
+     - a completion on each of the eight rings (eight instances)
+     - ``rings_eight``
+   * - ``cp_ring_cq_full``
+     - an enabled ring with a pending descriptor and a full completion ring, on each of the eight rings (eight instances)
+     - ``cq_full``
+   * - ``cp_ring_both_classes``
+     - a ring selected while both priority classes wait
+     - ``priority``
+   * - ``cp_ring_abort_busy``, ``cp_ring_abort_job``, ``cp_ring_reset``
+     - an abort of a busy ring, an abort that reaches a running job, a ring reset
+     - ``abort``, ``abort_random``, ``ring_reset``
+   * - ``cp_bus_desc_error``, ``cp_bus_load_error``, ``cp_bus_store_error``, ``cp_bus_cpl_error``
+     - SLVERR or DECERR on a descriptor read, an operand load, a result write and a completion write
+     - ``bus_errors``, ``cq_error``, and a write error in the middle of a result
+   * - ``cp_reset_busy``, ``cp_reset_first_access``
+     - block reset while a ring is busy, and a register access in the first cycle after reset
+     - ``reset_*``, ``registers``
+   * - ``cp_init_done``, ``cp_irq``
+     - the end of the store scrub, and a rising interrupt
+     - every case, ``random_irq_clear``
+
+Results
+-------
+
+One run on this machine of the CI top-level cases (``ci.list`` and
+``fault.list``, each case as its own process with ``--only``, two at a time, on
+the instrumented model that ``make test-top`` builds), ``make test-array`` and
+``make test-alu`` with ``COVERAGE=1``, reported by ``make coverage``, gave the
+following. The RTL was that of the merge before the coverage work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (file list)
+     - Lines
+     - Branches
+     - Excluded lines
+   * - ``alu``
+     - 728 / 728 (100.0 %)
+     - 220 / 220 (100.0 %)
+     - 0
+   * - ``array``
+     - 838 / 839 (99.9 %)
+     - 343 / 346 (99.1 %)
+     - 30
+   * - ``common``
+     - 42 / 42 (100.0 %)
+     - 22 / 22 (100.0 %)
+     - 0
+   * - ``dma``
+     - 358 / 367 (97.5 %)
+     - 145 / 152 (95.4 %)
+     - 0
+   * - ``fault``
+     - 123 / 125 (98.4 %)
+     - 46 / 48 (95.8 %)
+     - 0
+   * - ``opstore``
+     - 75 / 75 (100.0 %)
+     - 14 / 14 (100.0 %)
+     - 0
+   * - ``regs``
+     - 372 / 372 (100.0 %)
+     - 162 / 168 (96.4 %)
+     - 2
+   * - ``seq``
+     - 1,560 / 1,565 (99.7 %)
+     - 319 / 322 (99.1 %)
+     - 2
+   * - Total
+     - 4,096 / 4,113 (99.6 %)
+     - 1,271 / 1,292 (98.4 %)
+     - 34
+
+The top-level cases alone reach 4,096 lines and 1,268 branches, so the unit
+tests add three branches. ``make coverage`` still failed, for two reasons:
+
+* No case raises an array RANGE detection or an ALU detection at the top level
+  (``cp_det_range``, ``cp_det_alu``). ``fault_length_check`` reaches the LENGTH
+  detection, but it turns assertions off across it, which also stops the cover
+  property from counting (``cp_det_length``).
+* The top-level model of this run was built before the files were written per
+  instance, so ``cp_job_window``, ``cp_done_status``, ``cp_ring_completion``
+  and ``cp_ring_cq_full`` could not be judged. Every other point was hit.
+
+The missed lines are a store read of a result that meets a double-bit error
+(``ozp_dma_wr``, ``ozp_exp_ctx``), a load with no beats (``ozp_dma_unpack``),
+the range detection (``ozp_fault_mgr``, ``ozp_fault_ctx``), a split FOLD table
+(``ozp_exp_fold``), a chain that ends while its program still runs
+(``ozp_exp_engine``) and the idle arm of a slot's load state
+(``ozp_mont_slot``). Most missed branches are arms in which a handshake is not
+taken at once (``ozp_ring_mgr``, ``ozp_regs``).
+
+Cost
+----
+
+The instrumented top-level model ran ``modexp_s16``, ``crt_small`` and
+``multiexp_s4`` in 180.5 s of CPU time against 144.6 s for the plain model
+(25 % more), both on the same loaded machine at the same time. Its build took
+49.9 minutes of CPU time against 9.3 minutes, because of the compile of the
+instrumented code. One build and one run in ``make test`` is still cheaper
+than a second build and a second run of the same cases, so coverage is on in
+``make test`` and ``make coverage`` only merges (about 8 s). Builds that do not
+feed the report, such as the mutant runs, pass ``COVERAGE=0``.
+
 Planned cases
 =============
 
