@@ -381,7 +381,8 @@ product.
 * ``det_valid`` and ``det_code`` report a detection of the slot's chain.
   ``slot_ctx`` names the owning context. The sources are listed below.
 * ``busy_count`` counts column beats entering an element (L per row),
-  including rows of a slot being flushed.
+  including rows of a slot being flushed. It lags the elements by two cycles,
+  because the flags and their sum are registered before the 64-bit add.
 * ``cmd_ready`` depends on the command type. START is taken only while
   ``slot_free`` is high, PRODUCT only while a chain runs and the queue has room.
 * KEEP repeats the previous product's A operand, also when that was RESULT or

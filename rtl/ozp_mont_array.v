@@ -125,7 +125,9 @@ module ozp_mont_array #(
   reg     [    NS*64-1:0] ev_low_reg;
   reg     [       NS-1:0] holds_reg;
 
+  reg     [   NUM_PE-1:0] pe_busy_reg;
   reg     [    CNT_W-1:0] busy_now;
+  reg     [    CNT_W-1:0] busy_now_reg;
   reg     [         63:0] busy_count_reg;
   integer                 p;
   integer                 s;
@@ -409,18 +411,25 @@ module ozp_mont_array #(
   assign slot_holds = holds_reg | holds_next;
 
   // BUSY COUNT
+  // The flags and their sum are registered before the 64-bit add, because the
+  // element's take decision, the sum and the add do not fit one cycle. The
+  // count lags the elements by two cycles.
   always @(*) begin
     busy_now = {CNT_W{1'b0}};
     for (p = 0; p < NUM_PE; p = p + 1) begin
-      busy_now = busy_now + {{(CNT_W - 1) {1'b0}}, pe_busy[p]};
+      busy_now = busy_now + {{(CNT_W - 1) {1'b0}}, pe_busy_reg[p]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      pe_busy_reg    <= {NUM_PE{1'b0}};
+      busy_now_reg   <= {CNT_W{1'b0}};
       busy_count_reg <= 64'd0;
     end else begin
-      busy_count_reg <= busy_count_reg + {{(64 - CNT_W) {1'b0}}, busy_now};
+      pe_busy_reg    <= pe_busy;
+      busy_now_reg   <= busy_now;
+      busy_count_reg <= busy_count_reg + {{(64 - CNT_W) {1'b0}}, busy_now_reg};
     end
   end
 
