@@ -715,7 +715,7 @@ void Bench::complete(unsigned ring, uint32_t resp, uint64_t cycle) {
     on_error(cycle, where + "INDEX " + std::to_string(rec.index) + ", expected " + std::to_string(job.slot));
   if (rec.status != job.expect.status && rec.status != job.alternative_status)
     on_error(cycle, where + "STATUS " + status_name(rec.status) + ", expected " + status_name(job.expect.status));
-  if (rec.flags != job.expected_flags)
+  if (rec.flags != job.expected_flags && !(job.flags_either && (rec.flags & ~1u) == 0))
     on_error(cycle, where + "FLAGS " + hex(rec.flags) + ", expected " + hex(job.expected_flags));
   if (rec.reserved != 0) on_error(cycle, where + "reserved word " + hex(rec.reserved));
   // CYCLES is within 32 of the port span while neither handshake is held off over 16 cycles.
@@ -798,7 +798,130 @@ bool Bench::host_busy() const { return lite_.write_busy() || lite_.read_busy(); 
 bool Bench::irq() const { return top_->irq; }
 
 void Bench::expect_fault(uint32_t counter_addr) {
-  uint32_t& count = fault_counts_[(counter_addr - R_CNT_FIRST) / 4];
-  if (count != 0xffffffffu) count++;
+  expect_count(counter_addr);
   fault_pending_ = true;
 }
+
+void Bench::expect_count(uint32_t counter_addr) {
+  uint32_t& count = fault_counts_[(counter_addr - R_CNT_FIRST) / 4];
+  if (count != 0xffffffffu) count++;
+}
+
+// SHARED TEST HELPERS
+
+namespace tb {
+
+std::string hex(uint64_t value) { return ::hex(value); }
+
+RingSetup ring_at(unsigned ring) {
+  RingSetup setup;
+  setup.sq_base = kSqBase + 0x10000ull * ring;
+  setup.cq_base = kCqBase + 0x10000ull * ring;
+  return setup;
+}
+
+uint64_t watchdog_bound(const Descriptor& d) {
+  const uint64_t s = d.n_words(), length = s + 1;
+  const uint64_t alu_operations = 5;
+  uint64_t doublings = 0;
+  if (!(d.flags() & FLAG_R2N)) {
+    uint64_t odd = length;
+    while (!(odd & 1)) odd >>= 1;
+    doublings = 128 + odd + 1;
+  }
+  // loads count L words for N, A, B and R², as in the schedule
+  uint64_t words = 2 * length + s;
+  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
+  if (d.opcode() == OP_MODMUL) words += length;
+  if (d.flags() & FLAG_R2N) words += length;
+  return uint64_t(schedule_products(d)) * length * (length + 73) + (alu_operations + doublings) * (32 * length + 256) +
+         512 + 4 * words + 4096;
+}
+
+unsigned finish(Bench& bench, bool ran) {
+  if (ran) {
+    bench.check_quiescent();
+    bench.clear_interrupts();
+  }
+  for (const Job& job : bench.jobs()) {
+    if (!job.completed && !job.lost) bench.fail(job.label + ": no completion");
+  }
+  return bench.error_count();
+}
+
+uint64_t Placer::place(const std::vector<uint8_t>& bytes, int align) {
+  std::mt19937_64& rng = bench_.rng();
+  if (fixed_) {
+    uint64_t addr = ((next_ + 4095) & ~4095ull) + (align < 0 ? 0 : unsigned(align));
+    bench_.mem().write_bytes(addr, bytes);
+    next_ = addr + bytes.size();
+    return addr;
+  }
+  uint64_t addr = next_ + 16 * (rng() % 8);
+  // sometimes start just below a 4 KB boundary
+  if (rng() % 4 == 0) addr = ((addr + 4095) & ~4095ull) + 4096 - 16 * (1 + rng() % 4);
+  addr = (addr & ~15ull) + (align < 0 ? rng() % 16 : unsigned(align));
+  bench_.mem().write_bytes(addr, bytes);
+  next_ = addr + bytes.size() + 16;
+  return addr;
+}
+
+uint64_t Placer::reserve(size_t length, int align) {
+  std::vector<uint8_t> junk(length);
+  for (auto& b : junk) b = uint8_t(bench_.rng()());
+  return place(junk, align);
+}
+
+CrtSpec crt_spec(const CrtKey& key, const BigNum& c, unsigned window, uint8_t flags) {
+  CrtSpec spec;
+  spec.key = key;
+  spec.c = c;
+  spec.window = window;
+  spec.flags = flags;
+  spec.e_bits = std::max(17u, key.e.bit_length());
+  return spec;
+}
+
+Descriptor build_crt(Bench& bench, Placer& placer, const CrtSpec& spec) {
+  std::mt19937_64& rng = bench.rng();
+  const CrtKey& key = spec.key;
+  const unsigned pw = spec.p_words ? spec.p_words : (key.p.bit_length() + 63) / 64;
+  const unsigned qw = spec.q_words ? spec.q_words : (key.q.bit_length() + 63) / 64;
+  const unsigned s = spec.s ? spec.s : (key.n.bit_length() + 63) / 64;
+  Descriptor d;
+  d.set(D_OPCODE, 1, OP_CRT);
+  d.set(D_FLAGS, 1, spec.flags);
+  d.set(D_WINDOW, 1, spec.window);
+  d.set(D_TAG, 4, rng() & 0xffffffff);
+  d.set(D_NWORDS, 2, s);
+  d.set(D_PWORDS, 2, pw);
+  d.set(D_QWORDS, 2, qw);
+  d.set(D_EBITS, 2, spec.e_bits);
+  if (spec.junk_sizes) {
+    d.set(D_XBITS, 2, rng() & 0xffff);
+    d.set(D_YBITS, 2, rng() & 0xffff);
+  }
+  for (unsigned offset = D_PTR_RESULT; offset < 128; offset += 8) d.set(offset, 8, 0x0000000700000000ull + rng() % 0x100000);
+
+  d.set(D_PTR_P, 8, placer.place(key.p.to_be(8ull * pw), spec.align));
+  d.set(D_PTR_Q, 8, placer.place(key.q.to_be(8ull * qw), spec.align));
+  d.set(D_PTR_X, 8, placer.place(key.dp.to_be(8ull * pw), spec.align));
+  d.set(D_PTR_Y, 8, placer.place(key.dq.to_be(8ull * qw), spec.align));
+  d.set(D_PTR_QINV, 8, placer.place(key.qinv.to_be(8ull * pw), spec.align));
+  d.set(D_PTR_N, 8, placer.place(key.n.to_be(8ull * s), spec.align));
+  std::vector<uint8_t> e_bytes = key.e.low_bits(spec.e_bits).to_be((spec.e_bits + 7) / 8);
+  if (spec.e_bits % 8) e_bytes[0] |= uint8_t(0xff << (spec.e_bits % 8));
+  d.set(D_PTR_E, 8, placer.place(e_bytes, spec.align));
+  d.set(D_PTR_A, 8, placer.place(spec.c.to_be(8ull * s), spec.align));
+  if (spec.flags & FLAG_R2N) d.set(D_PTR_R2N, 8, placer.place(r_squared(key.n, s).to_be(8ull * s), spec.align));
+  if (spec.flags & FLAG_R2P) {
+    BigNum r2p = r_squared(key.p, pw);
+    if (spec.wrong_r2p) r2p = BigNum::add(r2p, BigNum(1));
+    d.set(D_PTR_R2P, 8, placer.place(r2p.to_be(8ull * pw), spec.align));
+  }
+  if (spec.flags & FLAG_R2Q) d.set(D_PTR_R2Q, 8, placer.place(r_squared(key.q, qw).to_be(8ull * qw), spec.align));
+  d.set(D_PTR_RESULT, 8, placer.reserve(8ull * s, spec.result_align));
+  return d;
+}
+
+}  // namespace tb

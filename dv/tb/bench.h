@@ -11,6 +11,7 @@
 
 #include "axi_mem.h"
 #include "axil_drv.h"
+#include "keys.h"
 #include "model.h"
 
 class VerilatedContext;
@@ -80,6 +81,7 @@ struct Job {
   int alternative_status = -1;  // also right when a command met the job's end
   int forced_status = -1;       // fault the test provokes, replaces OK
   uint8_t expected_flags = 0;   // completion FLAGS
+  bool flags_either = false;    // RETRIED set or clear are both right
   uint64_t fetch_cycle = 0, cpl_aw_cycle = 0;
   unsigned fetch_wait = 0, cpl_wait = 0;  // memory hold-off of the two handshakes
   Completion record;
@@ -148,6 +150,8 @@ class Bench : public MemListener {
 
   // Provoked detection: one count and INT_STATUS.FAULT
   void expect_fault(uint32_t counter_addr);
+  // A count that sets no interrupt bit (a corrected store error)
+  void expect_count(uint32_t counter_addr);
   uint32_t expected_count(uint32_t counter_addr) const { return fault_counts_[(counter_addr - R_CNT_FIRST) / 4]; }
 
   std::vector<Job>& jobs() { return jobs_; }
@@ -232,3 +236,60 @@ class Bench : public MemListener {
   bool pending_effect_ready_ = false;
   uint32_t pending_addr_ = 0, pending_data_ = 0;
 };
+
+// SHARED TEST HELPERS
+// Used by the top-level and fault tests alike.
+namespace tb {
+
+const uint64_t kSqBase = 0x0000000100000000ull;
+const uint64_t kCqBase = 0x0000000100800000ull;
+
+std::string hex(uint64_t value);
+
+// Ring r at its own bases, 64 KB apart
+RingSetup ring_at(unsigned ring);
+
+// Watchdog bound of a MODEXP or MODMUL job from the architecture note, without
+// the WD_ALLOW share
+uint64_t watchdog_bound(const Descriptor& d);
+
+// End checks of a case: quiescent state and interrupts when the jobs ran,
+// and a completion for every job that was not lost
+unsigned finish(Bench& bench, bool ran);
+
+// Places operand strings at chosen byte alignments with random gaps, or with
+// `fixed` at the same offset of a new page each, so that equal jobs move equal
+// beats.
+class Placer {
+ public:
+  Placer(Bench& bench, bool fixed = false, uint64_t base = 0x0000000200000000ull)
+      : bench_(bench), next_(base), fixed_(fixed) {}
+  uint64_t place(const std::vector<uint8_t>& bytes, int align);
+  uint64_t reserve(size_t length, int align);
+
+ private:
+  Bench& bench_;
+  uint64_t next_;
+  bool fixed_;
+};
+
+struct CrtSpec {
+  CrtKey key;
+  BigNum c;
+  unsigned window = 5;
+  uint8_t flags = 0;      // R2N, R2P, R2Q
+  unsigned e_bits = 17;
+  unsigned p_words = 0, q_words = 0, s = 0;  // from the key when 0
+  int align = -1;
+  int result_align = -1;
+  bool junk_sizes = false;  // X_BITS and Y_BITS are unused by CRT
+  bool wrong_r2p = false;   // supply R^2 mod p plus one
+};
+
+CrtSpec crt_spec(const CrtKey& key, const BigNum& c, unsigned window, uint8_t flags);
+
+// Writes the key, the message and the R² values that the flags ask for, and
+// builds the descriptor.
+Descriptor build_crt(Bench& bench, Placer& placer, const CrtSpec& spec);
+
+}  // namespace tb
