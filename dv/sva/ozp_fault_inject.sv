@@ -51,8 +51,14 @@ module ozp_fault_inject #(
   //         the low word, the flags in the high word, mask bit i flips element i
   //  24, 25 g_slot[i].u_slot.u_check.rows_reg[0] and [1]       7    length-check row counters,
   //         [0] in the low word and [1] in the high word, each with its own mask
-  localparam NUM_POINT = 26;
+  //  26     u_wrap.out_valid_reg                               1    beat valid into element 0
+  //  27     u_wrap.rd_ptr_reg                                  -    FIFO read pointer
+  //  28, 29 g_slot[i].u_slot.u_result_high or u_result_low     64   result buffer word, polled with
+  //         wr_read in bit 0 of the low word and wr_idx_reg in the high word. The mask's
+  //         high word gives the word address, plus 256 for u_result_low.
+  localparam NUM_POINT = 30;
   localparam ALL_RESULT_ROWS = 23;
+  localparam RESULT_BUFFER = 28;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -92,6 +98,9 @@ module ozp_fault_inject #(
   localparam EV_FLUSH = 5;
   localparam EV_STOP = 6;
   localparam EV_INIT = 7;
+  localparam EV_ALU_DET = 9;
+  localparam EV_VERIFY = 10;
+  localparam EV_EXPIRE = 11;
 
   // OBSERVED EVENTS
   // Sampled at the rising edge, so every value is the one of the ending cycle.
@@ -118,6 +127,14 @@ module ozp_fault_inject #(
         if (ded_ctx[ctx]) ozp_fault_event(EV_DED, ctx, 0, 0);
         if (fm_stop[ctx]) ozp_fault_event(EV_STOP, ctx, 0, 0);
       end
+      if (ozp_pka.alu_rsp_det) ozp_fault_event(EV_ALU_DET, 0, 0, 0);
+      for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
+        if (ozp_pka.seq_det_verify[ctx]) ozp_fault_event(EV_VERIFY, ctx, 0, 0);
+      end
+      if (ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 0, 0, 0);
+      if (ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 1, 0, 0);
+      if (ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 2, 0, 0);
+      if (ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 3, 0, 0);
       if (init_done && !init_done_seen) begin
         init_done_seen <= 1'b1;
         ozp_fault_event(EV_INIT, 0, 0, 0);
@@ -208,6 +225,16 @@ module ozp_fault_inject #(
         25: begin
           value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[0]);
           value_hi = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1]);
+        end
+        26: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.out_valid_reg);
+        27: value_lo = longint'(ozp_pka.u_mont_array.u_wrap.rd_ptr_reg);
+        28: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.wr_read);
+          value_hi = longint'(ozp_pka.u_mont_array.g_slot[0].u_slot.wr_idx_reg);
+        end
+        29: begin
+          value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_read);
+          value_hi = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_idx_reg);
         end
         ALL_RESULT_ROWS: begin
           value_lo[0+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[0].u_pe.row1_reg};
@@ -367,6 +394,19 @@ module ozp_fault_inject #(
           force ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1] = ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1] ^ mask_hi[`OZP_LEN_W-1:0];
           release ozp_pka.u_mont_array.g_slot[1].u_slot.u_check.rows_reg[1];
         end
+        if (point == 26) begin
+          force ozp_pka.u_mont_array.u_wrap.out_valid_reg =
+              ozp_pka.u_mont_array.u_wrap.out_valid_reg ^ mask_lo[0];
+          release ozp_pka.u_mont_array.u_wrap.out_valid_reg;
+        end
+        if (point == 27) begin
+          force ozp_pka.u_mont_array.u_wrap.rd_ptr_reg =
+              ozp_pka.u_mont_array.u_wrap.rd_ptr_reg ^ mask_lo[$bits(ozp_pka.u_mont_array.u_wrap.rd_ptr_reg)-1:0];
+          release ozp_pka.u_mont_array.u_wrap.rd_ptr_reg;
+        end
+        if (point == RESULT_BUFFER || point == RESULT_BUFFER + 1) begin
+          buffer_flip(point - RESULT_BUFFER, int'(mask_hi), mask_lo);
+        end
         if (point == ALL_RESULT_ROWS && mask_lo[0]) begin
           force ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg =
               ~ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;
@@ -411,6 +451,75 @@ module ozp_fault_inject #(
     end
   end
 
+  // RESULT BUFFER DEPOSITS
+  // Word w of a buffer sits in macro row w / 128. A macro has no port to
+  // force, so the flipped word is written into its model.
+  task automatic buffer_flip(input int slot_index, input int address, input longint bits);
+    int word;
+    word = address % 128;
+    case ({slot_index[0], address >= 256, (address % 256) >= 128})
+      3'b000: ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_high.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_high.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] ^ bits;
+      3'b001: ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_high.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_high.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] ^ bits;
+      3'b010: ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_low.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_low.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] ^ bits;
+      3'b011: ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_low.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_low.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] ^ bits;
+      3'b100: ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_high.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_high.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] ^ bits;
+      3'b101: ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_high.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_high.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] ^ bits;
+      3'b110: ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_low.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_low.gen_macro.gen_row[0].gen_col[0].u_macro.mem[word] ^ bits;
+      default: ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_low.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] =
+          ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_low.gen_macro.gen_row[1].gen_col[0].u_macro.mem[word] ^ bits;
+    endcase
+  endtask
+
+  // SLOT BUFFER READS
+  // Every word of every slot macro goes to the testbench on request, for the
+  // checks that a released context leaves nothing behind. Buffer numbers are
+  // 11 per slot in the order below.
+  import "DPI-C" function int ozp_fault_peek_wanted(input int unit);
+  import "DPI-C" function void ozp_fault_buffer_word(
+    input int     buffer,
+    input int     word,
+    input longint value
+  );
+
+`define OZP_PEEK_MACRO(ID, PATH) \
+  for (index = 0; index < 128; index = index + 1) ozp_fault_buffer_word(ID, index, longint'(PATH[index]));
+
+  integer index;
+  always @(negedge clk) begin
+    if (ozp_fault_peek_wanted(0) != 0) begin
+      `OZP_PEEK_MACRO(0, ozp_pka.u_mont_array.g_slot[0].u_slot.u_mod_ram.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(1, ozp_pka.u_mont_array.g_slot[0].u_slot.g_a_stage[0].u_a_stage.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(2, ozp_pka.u_mont_array.g_slot[0].u_slot.g_a_stage[1].u_a_stage.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(3, ozp_pka.u_mont_array.g_slot[0].u_slot.u_b_stage.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(4, ozp_pka.u_mont_array.g_slot[0].u_slot.u_b_stage.gen_macro.gen_row[1].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(5, ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_a.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(6, ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_b.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(7, ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_high.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(8, ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_high.gen_macro.gen_row[1].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(9, ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_low.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(10, ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_low.gen_macro.gen_row[1].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(11, ozp_pka.u_mont_array.g_slot[1].u_slot.u_mod_ram.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(12, ozp_pka.u_mont_array.g_slot[1].u_slot.g_a_stage[0].u_a_stage.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(13, ozp_pka.u_mont_array.g_slot[1].u_slot.g_a_stage[1].u_a_stage.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(14, ozp_pka.u_mont_array.g_slot[1].u_slot.u_b_stage.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(15, ozp_pka.u_mont_array.g_slot[1].u_slot.u_b_stage.gen_macro.gen_row[1].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(16, ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_a.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(17, ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_b.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(18, ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_high.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(19, ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_high.gen_macro.gen_row[1].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(20, ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_low.gen_macro.gen_row[0].gen_col[0].u_macro.mem)
+      `OZP_PEEK_MACRO(21, ozp_pka.u_mont_array.g_slot[1].u_slot.u_result_low.gen_macro.gen_row[1].gen_col[0].u_macro.mem)
+    end
+  end
+
+`undef OZP_PEEK_MACRO
 
   // STORE WORDS
   // A store word is the 72-bit code in the low bits of a pair of 39-bit
@@ -445,3 +554,61 @@ module ozp_fault_inject #(
   endgenerate
 
 endmodule
+
+
+// Reads the ALU working buffer for the testbench's scrub checks.
+module ozp_fault_alu_peek (
+    input wire clk
+);
+
+  import "DPI-C" function int ozp_fault_peek_wanted(input int unit);
+  import "DPI-C" function void ozp_fault_buffer_word(
+    input int     buffer,
+    input int     word,
+    input longint value
+  );
+
+  integer index;
+  always @(negedge clk) begin
+    if (ozp_fault_peek_wanted(1) != 0) begin
+      for (index = 0; index < 128; index = index + 1) begin
+        ozp_fault_buffer_word(22, index, longint'(u_buffer.gen_macro.gen_row[0].gen_col[0].u_macro.mem[index]));
+        ozp_fault_buffer_word(23, index, longint'(u_buffer.gen_macro.gen_row[1].gen_col[0].u_macro.mem[index]));
+      end
+    end
+  end
+
+endmodule
+
+// Reads the DMA result staging buffer for the testbench's scrub checks.
+module ozp_fault_stage_peek #(
+    parameter DEPTH = 64
+) (
+    input wire        clk,
+    input wire [63:0] word_reg[0:DEPTH-1]
+);
+
+  import "DPI-C" function int ozp_fault_peek_wanted(input int unit);
+  import "DPI-C" function void ozp_fault_buffer_word(
+    input int     buffer,
+    input int     word,
+    input longint value
+  );
+
+  integer index;
+  always @(negedge clk) begin
+    if (ozp_fault_peek_wanted(2) != 0) begin
+      for (index = 0; index < DEPTH; index = index + 1) ozp_fault_buffer_word(24, index, longint'(word_reg[index]));
+    end
+  end
+
+endmodule
+
+bind ozp_aux_alu ozp_fault_alu_peek u_fault_alu_peek (.clk(clk));
+
+bind ozp_dma_stage ozp_fault_stage_peek #(
+    .DEPTH(DEPTH)
+) u_fault_stage_peek (
+    .clk     (clk),
+    .word_reg(word_reg)
+);

@@ -11,13 +11,14 @@
 #include "Vozp_pka__Dpi.h"
 #include "bench.h"
 #include "cases.h"
+#include "keys.h"
 #include "verilated.h"
 
 namespace {
 
 // MEMORY LAYOUT
-const uint64_t kSqBase = 0x0000000100000000ull;
-const uint64_t kCqBase = 0x0000000100800000ull;
+using tb::kCqBase;
+using tb::kSqBase;
 const uint64_t kDataBase = 0x0000000300000000ull;
 const uint8_t kResultFill = 0xa5;
 
@@ -38,11 +39,8 @@ const unsigned kRegionExp = 0x500;
 const unsigned kNumPe = 8;
 const uint64_t kScrubMax = 12289;  // scrub_done after scrub_req, at most
 
-std::string hex(uint64_t value) {
-  char buffer[24];
-  snprintf(buffer, sizeof buffer, "0x%llx", (unsigned long long)value);
-  return buffer;
-}
+using tb::finish;
+using tb::hex;
 
 // INJECTION POINTS
 // Indices of the register table in ozp_fault_inject. Slot and element
@@ -60,6 +58,9 @@ enum Point : int {
   P_RESULT_ROW = 15,
   P_ALL_RESULT_ROWS = 23,
   P_CHECK_ROWS = 24,
+  P_WRAP_VALID = 26,
+  P_WRAP_READ_POINTER = 27,
+  P_RESULT_BUFFER = 28,
 };
 
 enum EventKind : int {
@@ -72,6 +73,9 @@ enum EventKind : int {
   EV_STOP = 6,
   EV_INIT = 7,
   EV_SLOT_FREE = 8,  // seen by the testbench, not by the bound module
+  EV_ALU_DET = 9,
+  EV_VERIFY = 10,
+  EV_EXPIRE = 11,
 };
 enum DetCode : int { DET_RESIDUE = 1, DET_RANGE = 2, DET_LENGTH = 3 };
 
@@ -88,6 +92,31 @@ struct Event {
   uint64_t cycle;
   int kind, arg0, arg1, arg2;
 };
+
+// Slot, ALU and DMA buffers that the bound modules read on request, 128
+// words each (64 for the staging buffer)
+const unsigned kBuffers = 25;
+const unsigned kBufferWords = 128;
+const unsigned kSlotBuffers = 11;
+
+std::string buffer_name(unsigned buffer) {
+  static const char* slot_names[kSlotBuffers] = {
+      "modulus",           "A stage 0",         "A stage 1",          "B stage row 0",
+      "B stage row 1",     "result copy A",     "result copy B",      "high result row 0",
+      "high result row 1", "low result row 0",  "low result row 1"};
+  if (buffer < 2 * kSlotBuffers) return "slot " + std::to_string(buffer / kSlotBuffers) + " " + slot_names[buffer % kSlotBuffers];
+  if (buffer == 22) return "ALU working buffer row 0";
+  if (buffer == 23) return "ALU working buffer row 1";
+  return "DMA staging buffer";
+}
+
+// Words of each buffer that belong to the memory. The ALU buffer is 130 words
+// deep, so its second macro holds two.
+unsigned buffer_depth(unsigned buffer) {
+  if (buffer == 23) return 2;
+  if (buffer == 24) return 64;
+  return kBufferWords;
+}
 
 struct StoreFlip {
   unsigned word;
@@ -112,6 +141,8 @@ struct FaultHub {
   std::map<uint32_t, int> tag_ctx;            // context of each job handed over, by tag
   std::array<uint64_t, 4> last_stop{};        // last cycle of fm_stop per context
   std::array<size_t, 4> stop_event{};         // event of the run of fm_stop in progress
+  std::array<bool, 3> peek_wanted{};          // slots, ALU, DMA staging
+  std::vector<uint64_t> buffers;
 };
 
 FaultHub hub;
@@ -187,6 +218,18 @@ extern "C" int ozp_fault_store_cmd(int bank, int* word, long long* mask_lo, long
   return 0;
 }
 
+extern "C" int ozp_fault_peek_wanted(int unit) {
+  if (unit < 0 || unit >= 3 || !hub.peek_wanted[unit]) return 0;
+  hub.peek_wanted[unit] = false;
+  return 1;
+}
+
+extern "C" void ozp_fault_buffer_word(int buffer, int word, long long value) {
+  if (buffer < 0 || unsigned(buffer) >= kBuffers || word < 0 || unsigned(word) >= kBufferWords) return;
+  if (hub.buffers.size() != kBuffers * kBufferWords) return;
+  hub.buffers[buffer * kBufferWords + word] = uint64_t(value);
+}
+
 extern "C" void ozp_fault_store_word(int bank, int word, long long low_macro, long long high_macro) {
   if (bank < 0 || unsigned(bank) >= kBanks || word < 0 || unsigned(word) >= kBankWords) return;
   if (hub.dump.size() != kBanks * kBankWords) return;
@@ -254,6 +297,32 @@ void check_idle_scrubbed(Bench& bench) {
     if (dirty)
       bench.fail("context " + std::to_string(ctx) + " has " + std::to_string(dirty) + " nonzero words when idle, " + first);
   }
+}
+
+// Every word of the slot buffers, the ALU working buffer and the DMA staging
+// buffer reads zero.
+void check_buffers_zero(Bench& bench) {
+  hub.buffers.assign(kBuffers * kBufferWords, ~0ull);
+  hub.peek_wanted.fill(true);
+  for (unsigned i = 0; i < 4; i++) bench.tick();
+  for (unsigned unit = 0; unit < 3; unit++) {
+    if (hub.peek_wanted[unit]) {
+      bench.fail("buffer read of unit " + std::to_string(unit) + " never ran");
+      return;
+    }
+  }
+  unsigned dirty_buffers = 0;
+  for (unsigned buffer = 0; buffer < kBuffers; buffer++) {
+    unsigned dirty = 0, first = 0;
+    for (unsigned word = 0; word < buffer_depth(buffer); word++) {
+      if (hub.buffers[buffer * kBufferWords + word] && !dirty++) first = word;
+    }
+    if (!dirty) continue;
+    dirty_buffers++;
+    bench.fail(buffer_name(buffer) + " has " + std::to_string(dirty) + " nonzero words when idle, word " +
+               std::to_string(first) + " holds " + hex(hub.buffers[buffer * kBufferWords + first]));
+  }
+  if (!dirty_buffers) printf("    slot, ALU and staging buffers read zero\n");
 }
 
 // OPERANDS AND DESCRIPTORS
@@ -330,30 +399,24 @@ Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec, uint32_t tag
 // Operand loads of a MODEXP or MODMUL
 unsigned load_count(const Descriptor& d) { return 3 + ((d.flags() & FLAG_R2N) ? 1 : 0); }
 
-// Watchdog bound of the architecture note, without the WD_ALLOW share
+// Watchdog bound of the architecture note, without the WD_ALLOW share. For
+// CRT a generous count of products stands in, since it only sets time-outs.
 uint64_t watchdog_bound(const Descriptor& d) {
-  const uint64_t s = d.n_words(), length = s + 1;
-  uint64_t doublings = 0;
-  if (!(d.flags() & FLAG_R2N)) {
-    uint64_t odd = length;
-    while (!(odd & 1)) odd >>= 1;
-    doublings = 128 + odd + 1;
+  if (d.opcode() != OP_CRT) return tb::watchdog_bound(d);
+  const uint64_t length = d.n_words() + 1;
+  uint64_t cycles = 200000;
+  for (uint64_t half : {uint64_t(d.p_words()), uint64_t(d.q_words())}) {
+    const uint64_t products = 2 * (length / (half + 1) + 2) + 32 + (64 * half / d.window() + 1) * (d.window() + 1);
+    cycles += products * (half + 1) * (half + 74);
   }
-  uint64_t words = 2 * length + s;
-  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
-  if (d.opcode() == OP_MODMUL) words += length;
-  if (d.flags() & FLAG_R2N) words += length;
-  return uint64_t(schedule_products(d)) * length * (length + 73) + 5 * 8 * (length + 8) +
-         doublings * 8 * (length + 8) + 512 + 4 * words + 4096;
+  return cycles + (8 + 3 * (d.e_bits() + 1) / 2 + 64) * length * (length + 73);
 }
 
 // RINGS
 
 void setup_rings(Bench& bench, unsigned count, unsigned high_mask) {
   for (unsigned ring = 0; ring < count; ring++) {
-    RingSetup setup;
-    setup.sq_base = kSqBase + 0x10000ull * ring;
-    setup.cq_base = kCqBase + 0x10000ull * ring;
+    RingSetup setup = tb::ring_at(ring);
     setup.sq_log2 = 4;
     setup.cq_log2 = 4;
     setup.high = (high_mask >> ring) & 1;
@@ -370,9 +433,10 @@ BenchOptions options(const Case& c) {
 }
 
 const char* event_name(int kind) {
-  static const char* names[] = {"job",   "detection",  "double-bit error", "first AR", "load done",
-                                "flush", "stop, cycles", "init done",        "slot_free"};
-  return kind >= 0 && kind < 9 ? names[kind] : "?";
+  static const char* names[] = {"job",          "detection", "double-bit error", "first AR",
+                                "load done",    "flush",     "stop, cycles",     "init done",
+                                "slot_free",    "ALU detection", "verify mismatch", "watchdog expiry"};
+  return kind >= 0 && kind < 12 ? names[kind] : "?";
 }
 
 // events=1 in a case line prints every observed event
@@ -383,17 +447,6 @@ void print_events(const Case& c) {
     if (shown++ > 400) break;
     printf("    event cycle %llu %s %d %d %d\n", (unsigned long long)e.cycle, event_name(e.kind), e.arg0, e.arg1, e.arg2);
   }
-}
-
-unsigned finish(Bench& bench, bool ran) {
-  if (ran) {
-    bench.check_quiescent();
-    bench.clear_interrupts();
-  }
-  for (const Job& job : bench.jobs()) {
-    if (!job.completed && !job.lost) bench.fail(job.label + ": no completion");
-  }
-  return bench.error_count();
 }
 
 // The slot, if any, whose chain belongs to a context
@@ -1131,12 +1184,22 @@ unsigned test_store_ecc(const Case& c) {
   unsigned loads = 0;
   uint64_t flip_cycle = 0;
   const uint64_t mask = bits >= 2 ? 0x3 : 0x1;
+  unsigned rings_busy = 0;  // other rings with a job in flight at the flip
   hub.on_event = [&](const Event& e) {
     if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) ctx = e.arg0;
     if (e.kind == EV_LOAD && e.arg0 == ctx && ctx >= 0 && !flip_cycle) {
       if (++loads == load_count(bench.jobs()[target].desc)) {
         flip_store_word(unsigned(ctx), 0, kRegionExp + word, mask, 0);
         flip_cycle = e.cycle;
+        for (unsigned ring = 0; ring < 4; ring++) {
+          if (ring == target_ring) continue;
+          for (const Job& job : bench.jobs()) {
+            if (job.ring == ring && job.fetched && !job.completed) {
+              rings_busy++;
+              break;
+            }
+          }
+        }
       }
     }
   };
@@ -1154,6 +1217,8 @@ unsigned test_store_ecc(const Case& c) {
   printf("    %u bit(s) flipped in context %d exponent word %u at cycle %llu, %u double-error reads of it\n", bits, ctx,
          word, (unsigned long long)flip_cycle, ded);
   if (other_ded) bench.fail("double-bit error reported for another context");
+  printf("    %u other rings had a job in flight at the flip\n", rings_busy);
+  if (rings_busy != 3) bench.fail("only " + std::to_string(rings_busy) + " other rings had a job in flight at the flip");
   check_result_memory(bench, target);
 
   Counters counted = read_counters(bench);
@@ -1167,11 +1232,16 @@ unsigned test_store_ecc(const Case& c) {
     if (ded) bench.fail("a single flipped bit was reported as a double-bit error");
     if (!counted.get(R_CNT_ECC_COR)) bench.fail("CNT_ECC_COR is 0 after a single-bit error was read");
     if (counted.get(R_CNT_ECC_UNC)) bench.fail("CNT_ECC_UNC counts a single-bit error");
-    accept_counts(bench, R_CNT_ECC_COR, counted.get(R_CNT_ECC_COR));
+    // A corrected error counts in CNT_ECC_COR alone and sets no FAULT bit.
+    const uint32_t int_status = bench.reg_read(R_INT_STATUS);
+    if (int_status & kFaultBit) bench.fail("INT_STATUS.FAULT set by a corrected single-bit error, INT_STATUS " + hex(int_status));
+    while (bench.expected_count(R_CNT_ECC_COR) < counted.get(R_CNT_ECC_COR)) bench.expect_count(R_CNT_ECC_COR);
   }
-  // Whether a corrected error sets INT_STATUS.FAULT is not specified.
-  clear_fault_bit(bench);
-  if (ran) check_idle_scrubbed(bench);
+  if (bits >= 2) clear_fault_bit(bench);
+  if (ran) {
+    check_idle_scrubbed(bench);
+    check_buffers_zero(bench);
+  }
   print_events(c);
   return finish(bench, ran);
 }
@@ -1258,6 +1328,548 @@ unsigned test_residue(const Case& c) {
   return finish(bench, ran);
 }
 
+
+// FLIPS AIMED AT A PHASE OF ONE JOB
+
+const uint32_t kTargetTag = 0xfa017;
+
+// Jobs of a flip case: a clean MODMUL on ring 0, so that the staging buffer
+// has held and dropped a result, then the target on ring 0 and one long MODEXP
+// on each of rings 1 to `others`.
+struct FlipJobs {
+  int target = -1;
+  std::vector<int> others;
+};
+
+FlipJobs setup_flip_case(const Case& c, Bench& bench) {
+  const unsigned others = unsigned(c.get("others", 0));
+  bench.reset(8);
+  setup_rings(bench, 1 + others, 0);
+  if (c.get("allow", -1) >= 0) bench.reg_write(R_WD_ALLOW, uint32_t(c.get("allow", 0)));
+  bench.enable(true);
+  Placer placer(bench);
+  tb::Placer crt_placer(bench, true, kDataBase + 0x100000000ull);
+  std::mt19937_64& rng = bench.rng();
+  FlipJobs jobs;
+
+  JobSpec warm = modexp_spec(rng, 2, 1, 8);
+  warm.opcode = OP_MODMUL;
+  warm.b = BigNum::random_below(warm.n, rng);
+  bench.add_job(0, build(bench, placer, warm, kTargetTag - 1), "clean MODMUL before");
+
+  Descriptor d;
+  if (c.text("job", "modexp") == "crt") {
+    KeyRequest request;
+    request.p_bits = unsigned(c.get("pbits", 256));
+    request.q_bits = unsigned(c.get("qbits", request.p_bits));
+    CrtKey key = make_crt_key(rng, request);
+    tb::CrtSpec spec = tb::crt_spec(key, BigNum::random_below(key.n, rng), unsigned(c.get("w", 5)),
+                                    FLAG_R2N | FLAG_R2P | FLAG_R2Q);
+    spec.align = 3;
+    spec.result_align = 3;
+    d = tb::build_crt(bench, crt_placer, spec);
+    d.set(D_TAG, 4, kTargetTag);
+    bench.mem().write_bytes(d.ptr(D_PTR_RESULT), std::vector<uint8_t>(8ull * d.n_words(), kResultFill));
+  } else {
+    JobSpec spec = modexp_spec(rng, unsigned(c.get("s", 8)), unsigned(c.get("w", 5)), unsigned(c.get("xbits", 64)));
+    d = build(bench, placer, spec, kTargetTag);
+  }
+  jobs.target = bench.add_job(0, d, c.name + " target");
+
+  for (unsigned ring = 1; ring <= others; ring++) {
+    JobSpec spec = modexp_spec(rng, unsigned(c.get("other_s", 8)), 4, unsigned(c.get("other_xbits", 512)));
+    jobs.others.push_back(bench.add_job(ring, build(bench, placer, spec, 0x3000 + ring), "ring " + std::to_string(ring)));
+  }
+  return jobs;
+}
+
+// A chain of the target's context on one slot, in cycles from the job's
+// hand-off
+struct Chain {
+  unsigned slot;
+  uint64_t start, end;
+};
+
+// Chains of the target context, from the slot_free events of a run
+std::vector<Chain> target_chains(int ctx, uint64_t handoff) {
+  std::vector<Chain> chains;
+  int open[2] = {-1, -1};
+  unsigned free_bits = 3, ctx_bits = 0;
+  for (const Event& e : hub.events) {
+    if (e.kind != EV_SLOT_FREE || e.cycle < handoff) continue;
+    for (unsigned slot = 0; slot < 2; slot++) {
+      const bool was = (free_bits >> slot) & 1, now = (unsigned(e.arg0) >> slot) & 1;
+      const int owner_now = int((unsigned(e.arg1) >> (2 * slot)) & 3), owner_before = int((ctx_bits >> (2 * slot)) & 3);
+      if (was && !now) {
+        open[slot] = int(chains.size());
+        chains.push_back({slot, e.cycle - handoff, 0});
+        if (owner_now != ctx) chains.back().end = ~0ull;  // another context, dropped below
+      }
+      if (!was && now && open[slot] >= 0) {
+        Chain& chain = chains[open[slot]];
+        chain.end = (chain.end == ~0ull && owner_before != ctx) ? ~0ull : e.cycle - handoff;
+        open[slot] = -1;
+      }
+    }
+    free_bits = unsigned(e.arg0);
+    ctx_bits = unsigned(e.arg1);
+  }
+  std::vector<Chain> own;
+  for (const Chain& chain : chains) {
+    if (chain.end != ~0ull && chain.end > chain.start) own.push_back(chain);
+  }
+  return own;
+}
+
+// Cycle from the hand-off at which a phase of the target is under way. The
+// exponentiation is the longest chain, the table its first 2^w − 1 (CRT) or
+// 2^w (MODEXP) products, Garner's Montgomery product the third chain from the
+// end and the verification the last chain.
+bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, const Descriptor& d, uint64_t* offset,
+                  std::string* why) {
+  if (chains.empty()) {
+    *why = "the clean run shows no chain of the target";
+    return false;
+  }
+  size_t longest = 0;
+  for (size_t i = 1; i < chains.size(); i++) {
+    if (chains[i].end - chains[i].start > chains[longest].end - chains[longest].start) longest = i;
+  }
+  const bool crt = d.opcode() == OP_CRT;
+  const uint64_t w = d.window();
+  double products = crt ? double((1u << w) - 1 + ((64 * std::max(d.p_words(), d.q_words()) + w - 1) / w - 1) * (w + 1) + 1)
+                        : double(schedule_products(d));
+  double table = crt ? double((1u << w) - 1) : double(1u << w);
+  const Chain* chain = &chains[longest];
+  double fraction = 0.5;
+  if (phase == "table") fraction = 0.5 * table / products;
+  else if (phase == "exp") fraction = 0.7;
+  else if (phase == "garner" || phase == "verify" || phase == "horner") {
+    if (!crt || chains.size() < 5) {
+      *why = "phase " + phase + " needs a CRT job with at least five chains";
+      return false;
+    }
+    chain = phase == "verify" ? &chains.back() : phase == "garner" ? &chains[chains.size() - 3] : &chains[0];
+  } else {
+    *why = "unknown phase " + phase;
+    return false;
+  }
+  *offset = chain->start + uint64_t(fraction * double(chain->end - chain->start));
+  printf("    phase %s: chain on slot %u from %llu to %llu after the hand-off, aim at %llu\n", phase.c_str(), chain->slot,
+         (unsigned long long)chain->start, (unsigned long long)chain->end, (unsigned long long)*offset);
+  return true;
+}
+
+// A clean run of the same jobs gives the target's chains.
+bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  FlipJobs jobs = setup_flip_case(c, bench);
+  int ctx = -1;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
+      ctx = e.arg0;
+      *handoff = e.cycle;
+    }
+  };
+  const bool ran = run_target(bench, jobs.target);
+  const Job& job = bench.jobs()[jobs.target];
+  if (!ran || bench.error_count() || ctx < 0 || job.record.status != ST_OK) {
+    printf("    clean run failed\n");
+    return false;
+  }
+  *chains = target_chains(ctx, *handoff);
+  printf("    clean run: hand-off at %llu, %zu chains, completion after %u cycles\n", (unsigned long long)*handoff,
+         chains->size(), job.record.cycles);
+  return true;
+}
+
+uint32_t counter_address(const std::string& name) {
+  if (name == "residue") return R_CNT_RESIDUE;
+  if (name == "range") return R_CNT_RANGE;
+  if (name == "verify") return R_CNT_VERIFY;
+  if (name == "ecc") return R_CNT_ECC_UNC;
+  if (name == "wdog") return uint32_t(R_CNT_WDOG);
+  return 0;
+}
+
+int det_code(const std::string& name) {
+  if (name == "residue") return DET_RESIDUE;
+  if (name == "range") return DET_RANGE;
+  if (name == "length") return DET_LENGTH;
+  return -1;
+}
+
+int status_code(const std::string& name) {
+  for (int status = 0; status <= ST_ABORTED; status++) {
+    if (name == status_name(unsigned(status))) return status;
+  }
+  return -1;
+}
+
+// Checks the end of a flip case: the target's status and flags are checked by
+// the bench. Every failed attempt counts once, in the named counter only, and
+// each retried completion once in CNT_RETRY.
+void check_attempt_counts(Bench& bench, const Counters& before, const std::string& counter_name) {
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  unsigned failed = 0, retried = 0;
+  for (const Job& job : bench.jobs()) {
+    if (!job.completed) continue;
+    retried += job.record.flags & 1;
+    failed += (job.record.flags & 1) + (job.record.status >= ST_FAULT_RESIDUE && job.record.status <= ST_FAULT_WATCHDOG);
+  }
+  const uint32_t named = counter_address(counter_name);
+  const uint32_t detection_counters[] = {R_CNT_RESIDUE, R_CNT_RANGE, R_CNT_VERIFY, R_CNT_ECC_UNC, uint32_t(R_CNT_WDOG)};
+  // counter=any takes one count per failed attempt in any one of the array,
+  // verification and watchdog counters
+  unsigned any_delta = 0;
+  for (uint32_t addr : detection_counters) {
+    const uint32_t delta = after.get(addr) - before.get(addr);
+    if (counter_name == "any" && addr != R_CNT_ECC_UNC) {
+      any_delta += delta;
+    } else if (addr == named && addr == R_CNT_ECC_UNC) {
+      // double-bit errors count store reads, at least one per failed attempt
+      if (delta < failed) bench.fail("CNT_ECC_UNC rose by " + std::to_string(delta) + " for " + std::to_string(failed) + " failed attempts");
+    } else if (addr == named) {
+      if (delta != failed)
+        bench.fail("counter at " + hex(addr) + " rose by " + std::to_string(delta) + " for " + std::to_string(failed) + " failed attempts");
+    } else if (delta) {
+      bench.fail("counter at " + hex(addr) + " rose by " + std::to_string(delta) + ", expected no count there");
+    }
+    if (delta) accept_counts(bench, addr, bench.expected_count(addr) + delta);
+  }
+  if (counter_name == "any" && any_delta != failed)
+    bench.fail("detection counters rose by " + std::to_string(any_delta) + " for " + std::to_string(failed) + " failed attempts");
+  const uint32_t retry_delta = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  if (retry_delta != retried)
+    bench.fail("CNT_RETRY rose by " + std::to_string(retry_delta) + " for " + std::to_string(retried) + " retried completions");
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retried);
+  if (after.get(R_CNT_ECC_COR) != before.get(R_CNT_ECC_COR)) bench.fail("CNT_ECC_COR moved under a register flip");
+}
+
+// Cycle from the hand-off at which the case's flip is armed: the phase's aim
+// when the case names one, `fallback` cycles otherwise
+bool case_offset(const Case& c, Bench& bench, const std::vector<Chain>& chains, const Descriptor& d, uint64_t fallback,
+                 uint64_t* offset) {
+  *offset = fallback;
+  const std::string phase = c.text("phase", "");
+  if (phase.empty()) return true;
+  std::string why;
+  if (phase_offset(phase, chains, d, offset, &why)) return true;
+  bench.fail(why);
+  return false;
+}
+
+// End of an aimed case: no result unless OK, the counts of every attempt, and
+// nothing left in the store or the buffers once idle
+unsigned finish_aimed(const Case& c, Bench& bench, int id, const Counters& before, const std::string& counter_name,
+                      bool ran) {
+  check_result_memory(bench, id);
+  check_attempt_counts(bench, before, counter_name);
+  if (ran) {
+    check_idle_scrubbed(bench);
+    check_buffers_zero(bench);
+  }
+  print_events(c);
+  return finish(bench, ran);
+}
+
+// One register of the array is flipped on the first cycle, from the aim on,
+// that meets the case's condition, in each of `attempts` attempts of the
+// target. The aim is `delay` cycles after the hand-off, or a phase found by a
+// clean run of the same jobs. With one attempt the job must complete OK with
+// RETRIED, and with two with the case's status and RETRIED and no result. The
+// first array detection after the flip must carry the case's code, every
+// failed attempt counts once in the named counter, and every context, slot
+// buffer, the ALU working buffer and the staging buffer read zero when idle.
+unsigned test_flip(const Case& c) {
+  const std::string phase = c.text("phase", "");
+  std::vector<Chain> chains;
+  uint64_t clean_handoff = 0;
+  if (!phase.empty() && !clean_run(c, &chains, &clean_handoff)) return 1;
+
+  Bench bench(options(c));
+  HubScope scope(bench);
+  FlipJobs jobs = setup_flip_case(c, bench);
+  const int id = jobs.target;
+  const Descriptor desc = bench.jobs()[id].desc;
+
+  const int base_point = int(c.get("point", P_PE_WORD + 1));
+  const bool per_slot = c.get("per_slot", 0);
+  const std::string when = c.text("when", "live");
+  const uint64_t trigger = uint64_t(c.get("value", 1));
+  const uint64_t mask = uint64_t(c.get("mask", 1)) << unsigned(c.get("shift", 0));
+  const unsigned count = unsigned(c.get("count", 1));
+  const unsigned attempts = unsigned(c.get("attempts", 1));
+  const uint64_t delay = uint64_t(c.get("delay", 2000));
+  const bool hold_asserts = c.get("asserts_off", 0);
+  const std::string want_det = c.text("det", "any");
+  const std::string counter_name = c.text("counter", "residue");
+  const int want_status = status_code(c.text("status", "OK"));
+  if (want_status < 0) {
+    bench.fail("unknown status " + c.text("status", "OK"));
+    return finish(bench, false);
+  }
+
+  uint64_t offset = 0;
+  if (!case_offset(c, bench, chains, desc, delay, &offset)) return finish(bench, false);
+  bench.jobs()[id].expected_flags = 1;
+  bench.expect_fault(R_CNT_RETRY);
+  if (attempts >= 2) bench.jobs()[id].forced_status = want_status;
+  // A job beside the flip may be caught too, and then completes RETRIED.
+  for (int other : jobs.others) bench.jobs()[other].flags_either = true;
+
+  int ctx = -1;
+  uint64_t handoff = 0, arm_from = ~0ull;
+  unsigned attempt = 0, flipped = 0;
+  std::vector<uint64_t> flip_cycles;
+  bool asserts_held = false;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
+      ctx = e.arg0;
+      handoff = e.cycle;
+      arm_from = e.cycle + offset;
+    }
+    if ((e.kind == EV_DET || e.kind == EV_STOP) && asserts_held) {
+      Verilated::lastContextp()->assertOn(true);
+      asserts_held = false;
+    }
+    // The next attempt gets its flip as far into it as the first one got.
+    if (e.kind == EV_STOP && e.arg0 == ctx && attempt < attempts && flipped == count && !flip_cycles.empty() &&
+        e.cycle > flip_cycles.back()) {
+      flipped = 0;
+      arm_from = e.cycle + offset;
+    }
+  };
+  hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
+    if (ctx < 0 || bench.cycle() < arm_from || attempt > attempts || (flipped == count && attempt == attempts)) return -1;
+    if (flipped == count) return -1;
+    const int slot = slot_of(ctx, slot_ctx, slot_free);
+    if (slot < 0) return -1;
+    return per_slot ? base_point + slot : base_point;
+  };
+  uint64_t previous_low = 0, previous_high = 0, buffer_word = 0;
+  bool previous_valid = false;
+  hub.poll = [&](int point, uint64_t value, uint64_t high_value, uint64_t& low, uint64_t& high) {
+    const bool changed = previous_valid && (value != previous_low || high_value != previous_high);
+    const uint64_t before = previous_low;
+    const bool had_before = previous_valid;
+    previous_low = value;
+    previous_high = high_value;
+    previous_valid = true;
+    bool hit = false;
+    const int slot = per_slot ? point - base_point : slot_of(ctx, hub.slot_ctx, unsigned(hub.slot_free));
+    if (when == "live") hit = changed;
+    else if (when == "top") hit = had_before && before >= (1ull << 32) && value <= trigger;
+    else if (when == "zero") hit = had_before && before >= (1ull << 32) && value == 0;
+    else if (when == "equal") hit = value == trigger && (!had_before || before != trigger);
+    else if (when == "beat") hit = (value & 1) && int((value >> 1) & 1) == slot;
+    else if (when == "set") hit = value & 1;
+    else if (when == "after") hit = had_before && (before & 1) && !(value & 1);
+    else if (when == "write") hit = value & 1;
+    if (!hit) return;
+    if (when == "write") {
+      // Three words ahead of the writer's first read, in both rows, since
+      // either can hold the product being written.
+      if (!flipped) buffer_word = (high_value + 3) % 128;
+      high = buffer_word + 128 * (flipped % 2);
+      low = mask;
+    } else {
+      low = mask;
+    }
+    if (!flipped) {
+      attempt++;
+      flip_cycles.push_back(bench.cycle());
+      printf("    attempt %u: flip of point %d (value %s) at cycle %llu, %llu after the hand-off\n", attempt, point,
+             hex(value).c_str(), (unsigned long long)bench.cycle(), (unsigned long long)(bench.cycle() - handoff));
+      if (hold_asserts) {
+        // A bound checker that keeps its own copy of the flipped state would
+        // report the flip itself, so assertions wait for the detection.
+        Verilated::lastContextp()->assertOn(false);
+        asserts_held = true;
+      }
+    }
+    flipped++;
+  };
+
+  Counters before = read_counters(bench);
+  bool ran = run_target(bench, id) && run_all(bench);
+  if (asserts_held) {
+    Verilated::lastContextp()->assertOn(true);
+    bench.fail("assertions were still held off at the end, because no detection followed the flip");
+  }
+  report_job(bench.jobs()[id]);
+  for (int other : jobs.others) report_job(bench.jobs()[other]);
+  if (!phase.empty() && handoff != clean_handoff)
+    bench.fail("hand-off at cycle " + std::to_string(handoff) + ", in the clean run at " + std::to_string(clean_handoff) +
+               ", so the aim is not where the phase was");
+  if (attempt < attempts) {
+    bench.fail("only " + std::to_string(attempt) + " of " + std::to_string(attempts) + " attempts got their flip");
+    print_events(c);
+    return finish(bench, false);
+  }
+  std::vector<Event> found = detections(ctx, flip_cycles.front());
+  for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
+  if (want_det == "none") {
+    if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " where none was expected");
+  } else if (found.empty()) {
+    bench.fail("no array detection after the flip");
+  } else if (want_det != "any" && found[0].arg1 != det_code(want_det)) {
+    bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not " + want_det);
+  }
+  return finish_aimed(c, bench, id, before, counter_name, ran);
+}
+
+// A double-bit store error in a chosen word of the target's context, made at a
+// phase found by a clean run, or once the loads have ended. The word stays
+// wrong, so both attempts fail and the job completes with FAULT_ECC and
+// RETRIED, with no result and a scrubbed context.
+unsigned test_store_phase(const Case& c) {
+  const std::string phase = c.text("phase", "");
+  std::vector<Chain> chains;
+  uint64_t clean_handoff = 0;
+  if (!phase.empty() && !clean_run(c, &chains, &clean_handoff)) return 1;
+
+  Bench bench(options(c));
+  HubScope scope(bench);
+  FlipJobs jobs = setup_flip_case(c, bench);
+  const int id = jobs.target;
+  const Descriptor desc = bench.jobs()[id].desc;
+  const unsigned half = unsigned(c.get("half", 0));
+  const unsigned word = unsigned(c.get("word", 0x600));
+  uint64_t offset = 0;
+  if (!case_offset(c, bench, chains, desc, 0, &offset)) return finish(bench, false);
+  // A word that the retry writes again gives OK with RETRIED instead.
+  if (c.text("expect", "fault") == "fault") bench.jobs()[id].forced_status = ST_FAULT_ECC;
+  bench.jobs()[id].expected_flags = 1;
+  bench.expect_fault(R_CNT_RETRY);
+  for (int other : jobs.others) bench.jobs()[other].flags_either = true;
+
+  int ctx = -1;
+  uint64_t handoff = 0, flip_cycle = 0;
+  unsigned loads = 0, loads_expected = load_count(desc);
+  if (desc.opcode() == OP_CRT) {
+    loads_expected = 8;
+    for (uint8_t flag : {FLAG_R2N, FLAG_R2P, FLAG_R2Q}) loads_expected += (desc.flags() & flag) != 0;
+  }
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
+      ctx = e.arg0;
+      handoff = e.cycle;
+    }
+    // without a phase, right after the target's last load
+    if (phase.empty() && e.kind == EV_LOAD && e.arg0 == ctx && !flip_cycle && ++loads == loads_expected) {
+      flip_store_word(unsigned(ctx), half, word, 0x3, 0);
+      flip_cycle = e.cycle;
+    }
+  };
+  Counters before = read_counters(bench);
+  bool ran = bench.run_until([&] { return ctx >= 0; }, 100000);
+  if (ran && !phase.empty()) {
+    ran = bench.run_until([&] { return bench.cycle() >= handoff + offset; }, offset + 10);
+    flip_store_word(unsigned(ctx), half, word, 0x3, 0);
+    flip_cycle = bench.cycle();
+  }
+  ran = ran && run_target(bench, id) && run_all(bench);
+  report_job(bench.jobs()[id]);
+  if (!flip_cycle || !hub.flips_applied) {
+    bench.fail("the store flip was never applied");
+    return finish(bench, false);
+  }
+  printf("    two bits of context %d bank %u word %s flipped at cycle %llu, %llu after the hand-off\n", ctx, half,
+         hex(word).c_str(), (unsigned long long)flip_cycle, (unsigned long long)(flip_cycle - handoff));
+  unsigned ded = 0, other_ded = 0;
+  for (const Event& e : hub.events) {
+    if (e.kind == EV_DED && e.cycle >= flip_cycle) (e.arg0 == ctx ? ded : other_ded)++;
+  }
+  if (!ded) bench.fail("no double-bit error reported for the flipped word");
+  if (other_ded) bench.fail("double-bit error reported for another context");
+  if (!phase.empty() && handoff != clean_handoff)
+    bench.fail("hand-off at cycle " + std::to_string(handoff) + ", in the clean run at " + std::to_string(clean_handoff));
+  return finish_aimed(c, bench, id, before, "ecc", ran);
+}
+
+// AFTER RELEASE
+
+// The target's result crosses a 4 KB boundary, so it is written in two bursts.
+// Once its first result AW is out, the W channel (or, with stall=completion,
+// the AW channel once the result's responses are in) stops for three watchdog
+// bounds with WD_ALLOW at 0. A detection after release is not acted on, so the
+// job completes with the model's status and result, without RETRIED. With
+// slverr=1 the second burst answers SLVERR and the job ends BUS_ERROR after
+// every issued beat.
+unsigned test_after_release(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.reg_write(R_WD_ALLOW, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 2));
+  const std::string stall_at = c.text("stall", "result");
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 2)), unsigned(c.get("xbits", 16)));
+  Descriptor d = build(bench, placer, spec, kTargetTag);
+  const uint64_t length = 8ull * s;
+  const uint64_t result = kDataBase + 0x7fff000ull - length / 2;  // crosses the boundary at 0x...7fff000
+  bench.mem().write_bytes(result, std::vector<uint8_t>(length, kResultFill));
+  d.set(D_PTR_RESULT, 8, result);
+  if (c.get("slverr", 0)) bench.mem().add_error({result + length - 1, result + length, RESP_SLVERR, false, true});
+  const int id = bench.add_job(0, d, c.name + " target");
+  JobSpec next = modexp_spec(rng, s, spec.window, spec.x_bits);
+  const int after = bench.add_job(0, build(bench, placer, next, kTargetTag + 1), "after the stall");
+
+  const uint64_t stall = 3 * watchdog_bound(d) + 5000;
+  Counters before = read_counters(bench);
+  bool ran = bench.run_until(
+      [&] {
+        const Job& job = bench.jobs()[id];
+        return stall_at == "completion" ? job.result_started && !job.result_bursts_open : job.result_started;
+      },
+      2 * watchdog_bound(d) + 100000);
+  if (!ran) {
+    bench.fail(stall_at == "completion" ? "the result write never ended" : "no result AW from the target");
+    return finish(bench, false);
+  }
+  Backpressure stopped = BenchOptions().bp;
+  (stall_at == "completion" ? stopped.aw_ready : stopped.w_ready) = 0.0;
+  bench.mem().set_backpressure(stopped);
+  const uint64_t stall_start = bench.cycle();
+  bench.run_until([] { return false; }, stall);
+  bench.mem().set_backpressure(BenchOptions().bp);
+  printf("    %s channel held from cycle %llu for %llu cycles (watchdog bound %llu)\n",
+         stall_at == "completion" ? "AW" : "W", (unsigned long long)stall_start, (unsigned long long)stall,
+         (unsigned long long)watchdog_bound(d));
+  ran = run_target(bench, id) && run_all(bench);
+  report_job(bench.jobs()[id]);
+  report_job(bench.jobs()[after]);
+
+  Counters counted = read_counters(bench);
+  printf("    counters %s\n", counter_text(counted).c_str());
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    const uint32_t delta = counted.get(addr) - before.get(addr);
+    if (addr == uint32_t(R_CNT_WDOG)) {
+      // An expiry after release may be counted, and then it sets FAULT.
+      if (delta > 1) bench.fail("CNT_WDOG rose by " + std::to_string(delta) + " during one stall");
+      if (delta) {
+        printf("    the expiry after release was counted\n");
+        accept_counts(bench, addr, bench.expected_count(addr) + delta);
+      }
+    } else if (delta) {
+      bench.fail("counter at " + hex(addr) + " rose by " + std::to_string(delta) + " after release");
+    }
+  }
+  if (ran) {
+    check_idle_scrubbed(bench);
+    check_buffers_zero(bench);
+  }
+  print_events(c);
+  return finish(bench, ran);
+}
+
 }  // namespace
 
 void register_fault_tests() {
@@ -1268,4 +1880,7 @@ void register_fault_tests() {
   test_registry()["fault_timing"] = test_timing_contention;
   test_registry()["fault_store_ecc"] = test_store_ecc;
   test_registry()["fault_residue"] = test_residue;
+  test_registry()["fault_flip"] = test_flip;
+  test_registry()["fault_store_phase"] = test_store_phase;
+  test_registry()["fault_after_release"] = test_after_release;
 }
