@@ -48,7 +48,9 @@ module ozp_fault_inject #(
   //  15-22  g_pe[i].u_pe.result_row_reg                         1    row gives the product's result
   //         (polled with g_pe[i].u_pe.row1_reg, the row index of stage 1, in the high word)
   //  23     all eight result_row_reg at once: row1_reg of element i in byte i of
-  //         the low word, the flags in the high word, mask bit i flips element i
+  //         the low word, the flags in bits 0 to 7 of the high word and the
+  //         first-beat flags (meta_reg[1] bits 0 and 2) in bits 8 to 15, mask bit i
+  //         flips element i
   //  24, 25 g_slot[i].u_slot.u_check.rows_reg[0] and [1]       7    length-check row counters,
   //         [0] in the low word and [1] in the high word, each with its own mask
   //  26     u_wrap.out_valid_reg                               1    beat valid into element 0
@@ -239,20 +241,28 @@ module ozp_fault_inject #(
         ALL_RESULT_ROWS: begin
           value_lo[0+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[0].u_pe.row1_reg};
           value_hi[0] = ozp_pka.u_mont_array.g_pe[0].u_pe.result_row_reg;
+          value_hi[8] = ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[0].u_pe.meta_reg[1][2];
           value_lo[8+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[1].u_pe.row1_reg};
           value_hi[1] = ozp_pka.u_mont_array.g_pe[1].u_pe.result_row_reg;
+          value_hi[9] = ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[1].u_pe.meta_reg[1][2];
           value_lo[16+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[2].u_pe.row1_reg};
           value_hi[2] = ozp_pka.u_mont_array.g_pe[2].u_pe.result_row_reg;
+          value_hi[10] = ozp_pka.u_mont_array.g_pe[2].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[2].u_pe.meta_reg[1][2];
           value_lo[24+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[3].u_pe.row1_reg};
           value_hi[3] = ozp_pka.u_mont_array.g_pe[3].u_pe.result_row_reg;
+          value_hi[11] = ozp_pka.u_mont_array.g_pe[3].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[3].u_pe.meta_reg[1][2];
           value_lo[32+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[4].u_pe.row1_reg};
           value_hi[4] = ozp_pka.u_mont_array.g_pe[4].u_pe.result_row_reg;
+          value_hi[12] = ozp_pka.u_mont_array.g_pe[4].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[4].u_pe.meta_reg[1][2];
           value_lo[40+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[5].u_pe.row1_reg};
           value_hi[5] = ozp_pka.u_mont_array.g_pe[5].u_pe.result_row_reg;
+          value_hi[13] = ozp_pka.u_mont_array.g_pe[5].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[5].u_pe.meta_reg[1][2];
           value_lo[48+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[6].u_pe.row1_reg};
           value_hi[6] = ozp_pka.u_mont_array.g_pe[6].u_pe.result_row_reg;
+          value_hi[14] = ozp_pka.u_mont_array.g_pe[6].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[6].u_pe.meta_reg[1][2];
           value_lo[56+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[7].u_pe.row1_reg};
           value_hi[7] = ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
+          value_hi[15] = ozp_pka.u_mont_array.g_pe[7].u_pe.meta_reg[1][0] && ozp_pka.u_mont_array.g_pe[7].u_pe.meta_reg[1][2];
         end
         default: ;
       endcase

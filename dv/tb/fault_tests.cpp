@@ -449,6 +449,17 @@ void print_events(const Case& c) {
   }
 }
 
+// End of a case that ran to idle: every context, slot buffer, the ALU working
+// buffer and the staging buffer zero, then the common end checks
+unsigned finish_idle(const Case& c, Bench& bench, bool ran) {
+  if (ran) {
+    check_idle_scrubbed(bench);
+    check_buffers_zero(bench);
+  }
+  print_events(c);
+  return finish(bench, ran);
+}
+
 // The slot, if any, whose chain belongs to a context
 int slot_of(int ctx, unsigned slot_ctx, unsigned slot_free) {
   for (int slot = 0; slot < 2; slot++) {
@@ -659,7 +670,7 @@ unsigned test_row_count(const Case& c) {
   const long probe = c.get("probe", 0);
   uint64_t last_value = ~0ull;
   long changes = 0;
-  uint64_t previous_rows = 0, previous_check[2] = {0, 0};
+  uint64_t previous_check[2] = {0, 0};
   hub.poll = [&](int point, uint64_t value, uint64_t flags, uint64_t& low, uint64_t& high) {
     // The length check's own counter of either parity is flipped as it
     // reaches the trigger, so a healthy product fails its length check.
@@ -683,16 +694,19 @@ unsigned test_row_count(const Case& c) {
     }
     // An element that has just begun row `value` of the product gets its
     // result-row flag set, so the product ends after that row.
+    // The element's row index names its row only in the cycle after the
+    // row's first beat, and the flag is read for the row's later beats, so
+    // the flag is set in exactly that cycle.
     if (point == P_ALL_RESULT_ROWS) {
       for (unsigned pe = 0; pe < kNumPe && !flipped; pe++) {
-        uint64_t row = (value >> (8 * pe)) & 0x7f, before = (previous_rows >> (8 * pe)) & 0x7f;
-        if (row == trigger && before != trigger && !((flags >> pe) & 1)) {
+        const uint64_t row = (value >> (8 * pe)) & 0x7f;
+        const bool first_beat = (flags >> (8 + pe)) & 1;
+        if (row == trigger && first_beat && !((flags >> pe) & 1)) {
           low = 1ull << pe;
           flipped = true;
           flip_cycle = bench.cycle();
         }
       }
-      previous_rows = value;
       return;
     }
     // probe=N prints the first N values the point takes, to place the fault
@@ -1238,12 +1252,7 @@ unsigned test_store_ecc(const Case& c) {
     while (bench.expected_count(R_CNT_ECC_COR) < counted.get(R_CNT_ECC_COR)) bench.expect_count(R_CNT_ECC_COR);
   }
   if (bits >= 2) clear_fault_bit(bench);
-  if (ran) {
-    check_idle_scrubbed(bench);
-    check_buffers_zero(bench);
-  }
-  print_events(c);
-  return finish(bench, ran);
+  return finish_idle(c, bench, ran);
 }
 
 // RESIDUE CHECK
@@ -1481,6 +1490,9 @@ bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff) {
   *chains = target_chains(ctx, *handoff);
   printf("    clean run: hand-off at %llu, %zu chains, completion after %u cycles\n", (unsigned long long)*handoff,
          chains->size(), job.record.cycles);
+  for (const Chain& chain : *chains)
+    printf("      chain on slot %u from %llu to %llu\n", chain.slot, (unsigned long long)chain.start,
+           (unsigned long long)chain.end);
   return true;
 }
 
@@ -1567,12 +1579,7 @@ unsigned finish_aimed(const Case& c, Bench& bench, int id, const Counters& befor
                       bool ran) {
   check_result_memory(bench, id);
   check_attempt_counts(bench, before, counter_name);
-  if (ran) {
-    check_idle_scrubbed(bench);
-    check_buffers_zero(bench);
-  }
-  print_events(c);
-  return finish(bench, ran);
+  return finish_idle(c, bench, ran);
 }
 
 // One register of the array is flipped on the first cycle, from the aim on,
@@ -1660,7 +1667,8 @@ unsigned test_flip(const Case& c) {
     previous_valid = true;
     bool hit = false;
     const int slot = per_slot ? point - base_point : slot_of(ctx, hub.slot_ctx, unsigned(hub.slot_free));
-    if (when == "live") hit = changed;
+    if (when == "any") hit = true;
+    else if (when == "live") hit = changed;
     else if (when == "top") hit = had_before && before >= (1ull << 32) && value <= trigger;
     else if (when == "zero") hit = had_before && before >= (1ull << 32) && value == 0;
     else if (when == "equal") hit = value == trigger && (!had_before || before != trigger);
@@ -1713,7 +1721,7 @@ unsigned test_flip(const Case& c) {
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
   if (want_det == "none") {
     if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " where none was expected");
-  } else if (found.empty()) {
+  } else if (found.empty() && want_det != "any") {
     bench.fail("no array detection after the flip");
   } else if (want_det != "any" && found[0].arg1 != det_code(want_det)) {
     bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not " + want_det);
@@ -1862,12 +1870,7 @@ unsigned test_after_release(const Case& c) {
       bench.fail("counter at " + hex(addr) + " rose by " + std::to_string(delta) + " after release");
     }
   }
-  if (ran) {
-    check_idle_scrubbed(bench);
-    check_buffers_zero(bench);
-  }
-  print_events(c);
-  return finish(bench, ran);
+  return finish_idle(c, bench, ran);
 }
 
 }  // namespace
