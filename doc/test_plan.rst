@@ -135,8 +135,13 @@ at the next edge, as after a real upset. A store fault is written into the word
 of the SRAM macro model, because a macro has no register to force. The same
 module reports what the tests need to aim a fault and judge it: the job
 hand-off with its context and tag, load responses, array detections, slot
-flushes, double-bit errors, ``fm_stop``, ``init_done`` and the first AR after
-reset. It also reads every store word for the scrub checks.
+flushes, double-bit errors, ALU detections, verification mismatches,
+watchdog expiries, ``fm_stop``, ``init_done`` and the first AR after reset. It
+also reads every store word for the scrub checks. Two small modules in the
+same file are bound into ``ozp_aux_alu`` and ``ozp_dma_stage`` and read the
+ALU working buffer and the DMA staging buffer on request, and the main module
+reads every slot buffer macro, so a case can check that nothing is left behind
+once the engine is idle.
 
 The cases are in ``dv/tests/cases/fault.list`` and run with ``make test-top``.
 
@@ -191,13 +196,25 @@ Injection points
      - 1
      - probes
    * - 23
-     - all eight ``result_row_reg`` at once
+     - all eight ``result_row_reg`` at once, polled with ``row1_reg`` and the first-beat flags of ``meta_reg[1]``
      - 8
      - ``fault_last_row``
    * - 24, 25
      - ``g_slot[i].u_slot.u_check.rows_reg[0]`` and ``[1]`` (length-check row counters)
      - 7
      - ``fault_length_check``
+   * - 26
+     - ``u_wrap.out_valid_reg`` (beat valid into element 0)
+     - 1
+     - ``fault_wrap_drop``, ``fault_wrap_extra``
+   * - 27
+     - ``u_wrap.rd_ptr_reg``
+     - all
+     - ``fault_wrap_pointer``
+   * - 28, 29
+     - a word of ``g_slot[i].u_slot.u_result_high`` or ``u_result_low``, polled with ``wr_read`` and ``wr_idx_reg``
+     - 64
+     - ``fault_result_buffer``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -222,7 +239,7 @@ RETRIED, and CNT_RETRY counts it.
      - ``pushed_rows_reg`` of the job's slot flipped from 32 to 33 in a 2,048-bit MODEXP (w = 5)
      - an array detection or a watchdog expiry, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle
    * - ``fault_last_row``
-     - result-row flag set on the element that begins row 31 of a product
+     - result-row flag set on the element that begins row 31 of a product, in the cycle after the row's first beat (the only cycle in which ``row1_reg`` names that row, and the flag is read for the row's later beats), so the row's later beats leave as result beats
      - as above
    * - ``fault_length_check``
      - the length check's own row counter flipped from 16 to 17 in a healthy product
@@ -246,6 +263,124 @@ RETRIED, and CNT_RETRY counts it.
      - bit 20 of element 1's high column sum, or bit 40 of its column output word, flipped for one cycle during a MODEXP, in a cycle in which the register took a new value
      - a RESIDUE detection first, CNT_RESIDUE, OK with RETRIED, the next job on the ring, every context zero when idle
 
+   * - ``fault_two_checks``
+     - bit 63 of the top word of a result in a one-word MODEXP (w = 2), on element 1, which runs the last row of every product at L = 2
+     - the value is both out of range and off its residue in one product. One RESIDUE detection (it outranks RANGE), CNT_RESIDUE 1, CNT_RANGE 0, OK with RETRIED, CNT_RETRY 1
+   * - ``fault_range_only``
+     - bits 0 to 15 of a zero top word of a result, as above, which adds 65,535 · 2^64 and so keeps the residue
+     - a RANGE detection, CNT_RANGE 1 and no other detection count, OK with RETRIED
+   * - ``fault_persistent``
+     - the flip of ``fault_two_checks`` in both attempts
+     - FAULT_RESIDUE (the first detection of the failing attempt) with RETRIED, CNT_RESIDUE 2, CNT_RETRY 1, no result byte written, then every store word of every context, every slot buffer word, the ALU working buffer and the DMA staging buffer zero
+   * - ``fault_phase_table``, ``fault_crt_*``
+     - bit 20 of element 1's column output word flipped in the first live cycle after an aim in the table build, the exponentiation, Garner's Montgomery product or the verification (see below)
+     - a RESIDUE detection, CNT_RESIDUE 1, OK with RETRIED, buffers zero when idle
+   * - ``fault_crt_verify_wdog``
+     - the valid flag of the next five beats of the job's slot cleared in element 1 during the verification chain, WD_ALLOW 0
+     - one detection count (watchdog or an array detection), OK with RETRIED
+   * - ``fault_ecc_*``
+     - two bits of one store word of a CRT job (N, dp, qinv, R² mod N or m) flipped after the loads or at a phase aim
+     - a double-bit error for that context only, at least one CNT_ECC_UNC per attempt, FAULT_ECC with RETRIED and no result, or OK with RETRIED where the retry writes the word again (``fault_ecc_result``)
+   * - ``fault_release_stall``, ``fault_release_cpl``
+     - W held once the first result AW of a two-burst result is out (the result crosses a 4 KB boundary), or AW held once the result's responses are in, for three watchdog bounds with WD_ALLOW 0
+     - OK without RETRIED and the model's result, no retry or other count. An expiry after release may be counted in CNT_WDOG, once
+   * - ``fault_release_slverr``
+     - as ``fault_release_stall``, with SLVERR on the second burst
+     - BUS_ERROR without RETRIED after every issued beat
+   * - ``fault_result_buffer``
+     - bit 7 of the result word three ahead of the store writer's first read, in both rows of the buffer, during a MODEXP table build. Assertions are held off from the flip to the detection, because the RAM checker's shadow copy disagrees with the deposited word
+     - a RESIDUE detection, OK with RETRIED
+   * - ``fault_wrap_drop``, ``fault_wrap_extra``
+     - the valid of one beat into element 0 cleared, or set in the cycle after a row's last beat, in a MODEXP of L = 9
+     - one detection count of any kind, OK with RETRIED
+   * - ``fault_wrap_pointer``
+     - bit 4 of the wrap FIFO read pointer flipped 2,000 cycles after the hand-off, with a MODEXP on a second ring
+     - one detection count per failed attempt, OK with RETRIED for the job and for the other ring's job if its chain was caught too, CNT_RETRY equal to the RETRIED completions, no hang
+
+The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
+ring 0, so that the staging buffer has held and dropped a result before the
+target. A phase aim comes from a clean run of the same jobs with the same
+seed, which gives the target's chains from the ``slot_free`` events. The
+exponentiation is the longest chain, the table its first 2^w − 1 (CRT) or 2^w
+(MODEXP) products by count, Garner's Montgomery product the third chain from
+the end and the verification the last. The faulted run must reach the hand-off
+in the same cycle as the clean run, or the case fails. Every failed attempt
+counts once in the named counter, every RETRIED completion once in CNT_RETRY,
+and no other detection counter moves.
+
+Detections by phase
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Residue and length
+     - Range
+     - Verification
+     - ECC (double-bit)
+     - Watchdog
+   * - Load and checks
+     - not reached (a)
+     - not reached (a)
+     - not applicable
+     - ``fault_ecc_load``
+     - ``watchdog*`` in the CI list
+   * - Table build
+     - ``fault_phase_table``, ``fault_crt_table``, ``fault_result_buffer``
+     - ``fault_range_only`` (b)
+     - not applicable
+     - not reached (c)
+     - not reached (d)
+   * - Exponentiation
+     - ``fault_crt_exp``, ``fault_residue*``, ``fault_wrap_*``, ``fault_two_checks``
+     - ``fault_range_only`` (b)
+     - not applicable
+     - ``fault_ecc_exp``, ``fault_ecc_double``
+     - ``fault_lost_row_*``
+   * - Garner
+     - ``fault_crt_garner``
+     - not reached (b)
+     - not applicable
+     - ``fault_ecc_garner``
+     - not reached (d)
+   * - Verification
+     - ``fault_crt_verify``
+     - not reached (b)
+     - ``crt_verify`` in the CI list
+     - ``fault_ecc_verify``
+     - ``fault_crt_verify_wdog``
+   * - Result write
+     - not acted on after release (e)
+     - not acted on after release (e)
+     - not applicable
+     - ``fault_ecc_result`` (before release)
+     - ``fault_release_stall``, ``fault_release_slverr``
+   * - Completion write
+     - not applicable
+     - not applicable
+     - not applicable
+     - not applicable
+     - ``fault_release_cpl``
+
+* (a) No product runs while the operands load. The ALU's own residue check
+  covers its results, but no ALU register is an injection point yet, so ALU
+  detections (Garner's FINSUB, MODSUB and MODADD, and FOLD's range check) are
+  not provoked by any case.
+* (b) A range detection alone needs the top result word on the element that
+  runs a product's last row. That is element 1 for every product at L = 2, so
+  the range cases use a one-word MODEXP, whose products are all table and
+  exponent products. At L ≥ 3 the last row moves across the elements from
+  product to product, and no case aims there.
+* (c) The table build reads the store only in its first products (R² and A),
+  closer together than the clean-run aim resolves.
+* (d) A lost row in the table build or Garner is not aimed. The lost-row cases
+  flip 3,000 cycles after the hand-off, which is in the MODEXP chain without
+  telling table from exponent.
+* (e) After the first result AW a detection is not acted on, and the
+  ``fault_release_*`` cases show that the watchdog, the only detection still
+  able to fire then, changes nothing.
+
 The interface note reports a length detection as FAULT_RESIDUE and counts it in
 CNT_RESIDUE. The row-count cases still accept any one detection counter and
 print which one rose, and checking CNT_RESIDUE alone is planned. The row-count and result-row flips are caught by the residue check in the
@@ -253,8 +388,10 @@ product that they cut short, which outranks the length check, so the length
 check is exercised by ``fault_length_check`` alone. Its flip sits inside
 ``ozp_mont_check``, whose bound checker models the check from its ports, so the
 case turns assertions off from the flip until the detection is reported.
-A corrected error does not set INT_STATUS.FAULT, which ``fault_ecc_single``
-does not check yet.
+``fault_ecc_single`` reads INT_STATUS after the run, because a corrected
+error must count in CNT_ECC_COR alone and set no FAULT bit, and
+``fault_ecc_double`` checks that the three other rings each had a job in flight
+when the word was flipped. Both end with the buffer checks of the flip cases.
 
 A faulted job must complete within two attempts of its watchdog bound. A case
 also ends early when a context stopped by the fault manager still holds its
@@ -287,9 +424,12 @@ inverted for a whole job, and each must be detected or change the result.
 Jobs and flips
 --------------
 
-The job pool holds one MODEXP per modulus length s = 2 to 8 words and window
-width w = 1 to 5, with 64-bit exponents, and one MODMUL per length, each on
-operands from the campaign seed. R² is supplied for half of them.
+The job pool holds, for each modulus length s = 2 to 8 words, one MODEXP per
+window width w = 1 to 5 with 64-bit exponents, one MODMUL, one MULTIEXP (w = 1
+or 2, Y about half as long as X), one FOLD MODEXP (N = 2^(64 s) − c with c
+below 2^31) and one CRT (p and q of 64 ⌊s/2⌋ and 64 ⌈s/2⌉ bits, e = 65537),
+each on operands from the campaign seed. R² is supplied for about half of them
+(for CRT, all three or none). The lengths are ``--smin`` to ``--smax``.
 Every job first runs once without a flip. It must complete OK with the model's
 result, and its span from the descriptor fetch to the completion write is
 where its flips go. For each flip the driver draws a job from the pool, an
@@ -322,8 +462,9 @@ clean run, so everything up to the flip repeats exactly.
        pointer registers
    * - Operand store
      - a 72-bit word (data or code bit) of one of the two banks of the job's
-       context, drawn from the table entries and the regions a MODEXP or MODMUL
-       uses in the region map
+       context, drawn from the table entries and the regions that the job's
+       opcode uses in the region map (for CRT every region of both banks, for
+       FOLD also c, k, its accumulator and its plain product)
 
 Classification
 --------------
@@ -383,7 +524,9 @@ Results
 
 The full 10,000-flip run has not been made yet. Its first 800 flips (``make
 faults FAULTS_FLIPS=800``, seed ``merlin``, the retry in place) took 25
-minutes with two threads and gave the following.
+minutes with two threads and gave the following. They were drawn from the
+earlier pool of MODEXP and MODMUL jobs only, so the same flip indices now
+land on other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -461,8 +604,6 @@ Exclusions
   check itself, so a flip there can only raise a false detection.
 * Sequencer, DMA, ring and register-block state is outside the classes that
   the requirement names.
-* CRT and MULTIEXP jobs are not in the pool because they are not built yet,
-  and neither is the retry, so a caught flip ends its job with a FAULT status.
 * A slot's result buffer is read for the store write after its residue has been
   taken, so a flip there between the two is not seen by the residue check. The
   campaign counts such flips as they fall.
@@ -502,17 +643,8 @@ top-level test. Liveness (every fetched descriptor completes) is not proved.
 Planned cases
 =============
 
-These cases belong to features that are not built yet, or need fault injection
-by force and release from a bound module, which is not written yet.
+These cases are not written yet.
 
-* A product that ends one row early (row counter flip) raises a LENGTH
-  detection and the job is retried.
-* A row whose valid bit is cleared in a processing element or the wrap FIFO
-  leaves the job retried or completed with FAULT_WATCHDOG after the slot is
-  flushed, while other rings run.
 * After a block reset in the middle of a CRT job, the store of every context
   reads zero before the first descriptor fetch.
-* Each detection at each phase, one flip tripping two checks (completes OK with
-  RETRIED), a persistent fault (completes with the error and a scrubbed
-  context), and a double-bit error in one context while three others run.
-* A write stall and a write SLVERR in the middle of a result.
+
