@@ -502,8 +502,10 @@ job. Every such line and a fraction below target is one failure.
 Running it
 ----------
 
-* ``make test-faults`` runs 200 flips from seed ``harrier`` in two threads, on
-  lengths 2 and 3 with 32-bit exponents, and is part of ``make test``.
+* ``make test-faults`` runs 40 flips from seed ``harrier`` in two threads, on
+  the nine jobs of length 8 with 16-bit exponents (``--smin 8 --smax 8 --xbits
+  16``), and is part of ``make test``. Its 40 flips fall on 25 MODEXP, 4 MODMUL,
+  6 MULTIEXP, 3 FOLD and 2 CRT jobs.
 * ``make faults`` runs 10,000 flips from seed ``merlin`` outside CI. The seed
   and the count are ``FAULTS_SEED`` and ``FAULTS_FLIPS``, and the threads
   ``FAULTS_JOBS``. A flip depends only on the seed and its index, so a shorter
@@ -511,9 +513,15 @@ Running it
   repeats flip N alone.
 
 Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
-store scrub before its job, and the top level simulates at about 2,000 cycles a
-second per thread on a shared machine. The short subset takes about 5 minutes,
-over its 3-minute aim, and the full campaign several hours with two threads.
+store scrub before its job. At length 8 every element holds a live row for most
+of a product, so about one flip in seven changes a result there (14 of the
+first 100 flips of seed ``harrier``), against none in 200 at lengths 2 and 3. The short subset therefore runs at the
+largest length with short exponents and few flips. It took 3 minutes 17 seconds
+(664,231 cycles in 197 s of simulation) on a machine shared with other builds
+at a load of about 15 on 8 cores, and caught 6 of its 6 result-changing flips.
+Flip 26 (wrap FIFO read pointer, bit 4) is caught by a watchdog expiry but its
+job never completes, and it alone takes about 250,000 of those cycles. The full
+campaign takes several hours with two threads.
 
 Most single-cycle flips are masked, because at s = 2 to 8 a product has 3 to 9
 rows, so most of the eight elements, and most buffer and FIFO words, hold no
@@ -593,8 +601,6 @@ flips this bounds the escape rate only loosely, and 99.9 % needs the full run.
 One caught flip (wrap FIFO read pointer, bit 4) raised a watchdog expiry but
 its job never completed, which leaves the ring stuck.
 
-The short subset finds only one result-changing flip in 200, so its fraction
-line checks little beyond the self-test and the absence of escapes.
 
 Exclusions
 ----------

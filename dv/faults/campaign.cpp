@@ -31,12 +31,23 @@ const char* const kClassName[NUM_CLASS] = {"array", "accumulator", "slot buffer"
 enum Outcome { CAUGHT = 0, MASKED, ESCAPED, HUNG, NUM_OUTCOME };
 const char* const kOutcomeName[NUM_OUTCOME] = {"caught", "masked", "escaped", "hung"};
 
-// Store words that a MODEXP or MODMUL of L words uses, from the region map
-// of the architecture note
-std::vector<unsigned> live_store_words(unsigned length) {
+// Store words that a job of L words uses, from the region map of the
+// architecture note. CRT spreads its values over every region of both banks,
+// and FOLD adds c, k, its accumulator and a plain product.
+std::vector<unsigned> live_store_words(unsigned length, uint8_t opcode, bool fold) {
   std::vector<unsigned> words;
   for (unsigned i = 0; i < 16 * length; i++) words.push_back(i);
   words.push_back(0x420);
+  if (opcode == OP_CRT) {
+    words.push_back(0x421);
+    for (unsigned base : {0x100u, 0x180u, 0x200u, 0x280u, 0x300u, 0x340u, 0x380u, 0x3c0u, 0x440u}) {
+      for (unsigned i = 0; i < length; i++) words.push_back(base + i);
+    }
+  }
+  if (fold) {
+    for (unsigned word : {0x422u, 0x423u, 0x430u}) words.push_back(word);
+    for (unsigned i = length; i < 2 * length; i++) words.push_back(0x680 + i);
+  }
   for (unsigned base : {0x480u, 0x500u, 0x580u, 0x600u, 0x680u, 0x700u, 0x780u}) {
     for (unsigned i = 0; i < length; i++) words.push_back(base + i);
   }
@@ -131,6 +142,9 @@ struct Spec {
   unsigned s = 2;
   unsigned window = 1;
   unsigned x_bits = 64;
+  unsigned y_bits = 64;                 // MULTIEXP
+  unsigned p_bits = 64, q_bits = 64;    // CRT
+  bool fold = false;
   bool r2n = true;
   uint64_t seed = 1;
   std::string label;
@@ -155,43 +169,53 @@ Descriptor build(Bench& bench, const Spec& spec) {
     return addr;
   };
 
-  BigNum n = random_modulus(spec.s, rng);
+  if (spec.opcode == OP_CRT) {
+    KeyRequest request;
+    request.p_bits = spec.p_bits;
+    request.q_bits = spec.q_bits;
+    CrtKey key = make_crt_key(rng, request);
+    tb::Placer placer(bench, true, kDataBase);
+    tb::CrtSpec crt = tb::crt_spec(key, BigNum::random_below(key.n, rng), spec.window,
+                                   spec.r2n ? FLAG_R2N | FLAG_R2P | FLAG_R2Q : 0);
+    crt.align = 0;
+    crt.result_align = 0;
+    Descriptor d = tb::build_crt(bench, placer, crt);
+    bench.mem().write_bytes(d.ptr(D_PTR_RESULT), std::vector<uint8_t>(8ull * d.n_words(), kResultFill));
+    return d;
+  }
+
+  // FOLD takes N = 2^(64 s) − c with c below 2^31
+  BigNum n = spec.fold ? BigNum::sub(BigNum::power_of_two(64 * spec.s), BigNum((rng() & 0x7fffffffull) | 1))
+                       : random_modulus(spec.s, rng);
+  const bool exponent = spec.opcode == OP_MODEXP || spec.opcode == OP_MULTIEXP;
   Descriptor d;
   d.set(D_OPCODE, 1, spec.opcode);
-  d.set(D_FLAGS, 1, spec.r2n ? FLAG_R2N : 0);
+  d.set(D_FLAGS, 1, (spec.r2n ? FLAG_R2N : 0) | (spec.fold ? FLAG_FOLD : 0));
   d.set(D_WINDOW, 1, spec.window);
   d.set(D_TAG, 4, rng() & 0xffffffff);
   d.set(D_NWORDS, 2, spec.s);
-  d.set(D_XBITS, 2, spec.opcode == OP_MODEXP ? spec.x_bits : 0);
+  d.set(D_XBITS, 2, exponent ? spec.x_bits : 0);
+  if (spec.opcode == OP_MULTIEXP) d.set(D_YBITS, 2, spec.y_bits);
   d.set(D_PTR_N, 8, place(n.to_be(length)));
   d.set(D_PTR_A, 8, place(BigNum::random_below(n, rng).to_be(length)));
-  if (spec.opcode == OP_MODMUL) d.set(D_PTR_B, 8, place(BigNum::random_below(n, rng).to_be(length)));
-  if (spec.opcode == OP_MODEXP) {
+  if (spec.opcode == OP_MODMUL || spec.opcode == OP_MULTIEXP)
+    d.set(D_PTR_B, 8, place(BigNum::random_below(n, rng).to_be(length)));
+  if (exponent) {
     BigNum x = BigNum::random_bits(spec.x_bits, rng);
     if (!x.bit(spec.x_bits - 1)) x = BigNum::add(x, BigNum::power_of_two(spec.x_bits - 1));
     d.set(D_PTR_X, 8, place(x.to_be((spec.x_bits + 7) / 8)));
+  }
+  if (spec.opcode == OP_MULTIEXP) {
+    BigNum y = BigNum::random_bits(spec.y_bits, rng);
+    if (!y.bit(spec.y_bits - 1)) y = BigNum::add(y, BigNum::power_of_two(spec.y_bits - 1));
+    d.set(D_PTR_Y, 8, place(y.to_be((spec.y_bits + 7) / 8)));
   }
   if (spec.r2n) d.set(D_PTR_R2N, 8, place(r_squared(n, spec.s).to_be(length)));
   d.set(D_PTR_RESULT, 8, place(std::vector<uint8_t>(length, kResultFill)));
   return d;
 }
 
-// Cycle bound of the watchdog, from the architecture note
-uint64_t watchdog_bound(const Descriptor& d) {
-  const uint64_t s = d.n_words(), length = s + 1;
-  uint64_t doublings = 0;
-  if (!(d.flags() & FLAG_R2N)) {
-    uint64_t odd = length;
-    while (!(odd & 1)) odd >>= 1;
-    doublings = 128 + odd + 1;
-  }
-  uint64_t words = 2 * length + s;
-  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
-  if (d.opcode() == OP_MODMUL) words += length;
-  if (d.flags() & FLAG_R2N) words += length;
-  return uint64_t(schedule_products(d)) * length * (length + 73) + 5 * 8 * (length + 8) + doublings * 8 * (length + 8) +
-         512 + 4 * words + 4096;
-}
+using tb::watchdog_bound;
 
 struct Flip {
   int point = -1;
@@ -308,6 +332,7 @@ struct Options {
   std::string seed_name = "merlin";
   unsigned flips = 200;
   unsigned jobs = 2;
+  unsigned smin = 2;
   unsigned smax = 8;
   unsigned x_bits = 64;
   double target = 0.999;
@@ -318,7 +343,7 @@ struct Options {
 std::vector<Spec> make_pool(const Options& options) {
   std::vector<Spec> pool;
   uint64_t base = seed_of(options.seed_name);
-  for (unsigned s = 2; s <= options.smax; s++) {
+  for (unsigned s = options.smin; s <= options.smax; s++) {
     for (unsigned w = 1; w <= 5; w++) {
       Spec spec;
       spec.opcode = OP_MODEXP;
@@ -338,6 +363,40 @@ std::vector<Spec> make_pool(const Options& options) {
     spec.seed = base + 1000 * s + 17;
     spec.label = "modmul s=" + std::to_string(s);
     pool.push_back(spec);
+
+    // one MULTIEXP, one FOLD MODEXP and one CRT per length
+    Spec multi;
+    multi.opcode = OP_MULTIEXP;
+    multi.s = s;
+    multi.window = 1 + s % 2;
+    multi.x_bits = options.x_bits;
+    multi.y_bits = options.x_bits / 2 + 1;
+    multi.r2n = !(s % 2);
+    multi.seed = base + 1000 * s + 23;
+    multi.label = "multiexp s=" + std::to_string(s) + " w=" + std::to_string(multi.window);
+    pool.push_back(multi);
+
+    Spec fold;
+    fold.opcode = OP_MODEXP;
+    fold.fold = true;
+    fold.s = s;
+    fold.window = 2 + s % 3;
+    fold.x_bits = options.x_bits;
+    fold.r2n = false;
+    fold.seed = base + 1000 * s + 29;
+    fold.label = "fold modexp s=" + std::to_string(s) + " w=" + std::to_string(fold.window);
+    pool.push_back(fold);
+
+    Spec crt;
+    crt.opcode = OP_CRT;
+    crt.s = s;
+    crt.p_bits = 64 * (s / 2);
+    crt.q_bits = 64 * (s - s / 2);
+    crt.window = 2 + s % 4;
+    crt.r2n = s % 2;
+    crt.seed = base + 1000 * s + 31;
+    crt.label = "crt s=" + std::to_string(s) + " w=" + std::to_string(crt.window);
+    pool.push_back(crt);
   }
   return pool;
 }
@@ -351,7 +410,7 @@ Flip choose_flip(std::mt19937_64& rng, const Golden& golden, const std::vector<s
     // the two banks of the job's context
     int ctx = golden.run.ctx < 0 ? 0 : golden.run.ctx;
     flip.point = points[(2 * ctx + rng() % 2) % points.size()];
-    std::vector<unsigned> words = live_store_words(length);
+    std::vector<unsigned> words = live_store_words(length, golden.spec.opcode, golden.spec.fold);
     flip.word = int(words[rng() % words.size()]);
   } else {
     flip.point = points[rng() % points.size()];
@@ -415,6 +474,11 @@ int campaign(const Options& options) {
   std::vector<Spec> specs = make_pool(options);
   std::vector<Golden> pool(specs.size());
   unsigned failures = 0;
+  if (specs.empty()) {
+    printf("FAIL no job between --smin %u and --smax %u\n", options.smin, options.smax);
+    printf("faults: 0 passed, 1 failed\n");
+    return 1;
+  }
 
   // GOLDEN RUNS
   // Each job runs once without a flip. It must complete OK with the model's
@@ -446,8 +510,12 @@ int campaign(const Options& options) {
     d.set(D_WINDOW, 1, golden.spec.window);
     d.set(D_NWORDS, 2, golden.spec.s);
     d.set(D_XBITS, 2, golden.spec.opcode == OP_MODEXP ? golden.spec.x_bits : 0);
-    // two attempts, each within the watchdog bound, and the retry's reload
-    golden.limit = run.fetch_cycle + 2 * std::max(watchdog_bound(d), span) + span + 20000;
+    // Two attempts, each within the watchdog bound, and the retry's reload.
+    // The bound here follows the MODEXP and MODMUL schedules, so the other
+    // jobs get forty clean spans, well above their bound at these lengths.
+    const bool plain_schedule = (golden.spec.opcode == OP_MODEXP || golden.spec.opcode == OP_MODMUL) && !golden.spec.fold;
+    const uint64_t bound = plain_schedule ? std::max(watchdog_bound(d), span) : std::max(watchdog_bound(d), 40 * span);
+    golden.limit = run.fetch_cycle + 2 * bound + span + 20000;
   }
   if (failures) {
     printf("golden runs failed, no flips made\n");
@@ -616,6 +684,7 @@ int main(int argc, char** argv) {
     if (arg == "--seed") options.seed_name = value();
     else if (arg == "--flips") options.flips = unsigned(std::stoul(value()));
     else if (arg == "--jobs") options.jobs = std::max(1u, unsigned(std::stoul(value())));
+    else if (arg == "--smin") options.smin = std::min(8u, std::max(2u, unsigned(std::stoul(value()))));
     else if (arg == "--smax") options.smax = std::min(8u, std::max(2u, unsigned(std::stoul(value()))));
     else if (arg == "--xbits") options.x_bits = std::min(1024u, std::max(8u, unsigned(std::stoul(value()))));
     else if (arg == "--verbose") options.verbose = true;

@@ -10,12 +10,12 @@ FAULTS_SIM        := $(FAULTS_BUILD)/obj/Vozp_pka
 FAULTS_SEED       ?= merlin
 FAULTS_FLIPS      ?= 10000
 FAULTS_TEST_SEED  ?= harrier
-FAULTS_TEST_FLIPS ?= 200
+FAULTS_TEST_FLIPS ?= 40
 FAULTS_JOBS       ?= 2
-FAULTS_TEST_ARGS  ?= --smax 3 --xbits 32
+FAULTS_TEST_ARGS  ?= --smin 8 --smax 8 --xbits 16
 FAULTS_SV         := $(FAULTS_DIR)/ozp_flip_inject.sv $(FAULTS_DIR)/ozp_flip_binds.sv
 FAULTS_SRCS       := $(FAULTS_DIR)/campaign.cpp \
-                     $(addprefix dv/tb/,axi_mem.cpp axil_drv.cpp bench.cpp bignum.cpp model.cpp ref_openssl.cpp)
+                     $(addprefix dv/tb/,axi_mem.cpp axil_drv.cpp bench.cpp bignum.cpp keys.cpp model.cpp ref_openssl.cpp)
 FAULTS_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) -O2 \
                      --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
                      -Mdir $(FAULTS_BUILD)/obj -MAKEFLAGS OPT_FAST=-O2 \
