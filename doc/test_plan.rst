@@ -515,8 +515,9 @@ Running it
 Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
 store scrub before its job. At length 8 every element holds a live row for most
 of a product, so about one flip in seven changes a result there (8 of the
-first 100 flips of seed ``harrier``), against none in 200 at lengths 2 and 3. The short subset therefore runs at the
-largest length with short exponents and few flips. It took 3 minutes 17 seconds
+first 60 flips of seed ``harrier``), against none in 200 at lengths 2 and 3.
+The short subset therefore runs at the largest length with short exponents and
+few flips. It took 3 minutes 17 seconds
 (664,231 cycles in 197 s of simulation) on a machine shared with other builds
 at a load of about 15 on 8 cores, and caught 6 of its 6 result-changing flips.
 Flip 26 (wrap FIFO read pointer, bit 4) is caught by a watchdog expiry but its
