@@ -269,6 +269,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_range_only``
      - bits 0 to 15 of a zero top word of a result, as above, which adds 65,535 · 2^64 and so keeps the residue
      - a RANGE detection, CNT_RANGE 1 and no other detection count, OK with RETRIED
+   * - ``fault_range_twice``
+     - the flip of ``fault_range_only`` in both attempts
+     - FAULT_RANGE with RETRIED, CNT_RANGE 2, CNT_RETRY 1, no result, buffers zero
    * - ``fault_persistent``
      - the flip of ``fault_two_checks`` in both attempts
      - FAULT_RESIDUE (the first detection of the failing attempt) with RETRIED, CNT_RESIDUE 2, CNT_RETRY 1, no result byte written, then every store word of every context, every slot buffer word, the ALU working buffer and the DMA staging buffer zero
