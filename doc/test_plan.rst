@@ -384,6 +384,14 @@ Detections by phase
   ``fault_release_*`` cases show that the watchdog, the only detection still
   able to fire then, changes nothing.
 
+Two of these cases fail on the current RTL and are listed known failures.
+In ``fault_result_buffer`` the flipped word reaches the store with no
+detection and the job releases a wrong result with status OK. In
+``fault_wrap_pointer`` the target's context stops after a RESIDUE detection
+but keeps its array slot, so neither job completes. In ``fault_last_row`` and
+``fault_wrap_drop`` the job is caught only by the watchdog (about 397,000 and
+91,000 cycles), which the cases accept.
+
 The interface note reports a length detection as FAULT_RESIDUE and counts it in
 CNT_RESIDUE. The row-count cases still accept any one detection counter and
 print which one rose, and checking CNT_RESIDUE alone is planned. The row-count and result-row flips are caught by the residue check in the
