@@ -101,7 +101,7 @@ struct JobSpec {
 
 JobSpec long_job(std::mt19937_64& rng, unsigned s, unsigned x_bits);
 Descriptor random_any(Bench& bench, Placer& placer, unsigned s_min, unsigned s_max, unsigned x_max,
-                      std::string* label);
+                      unsigned crt_min, unsigned crt_max, std::string* label);
 
 // Writes the operands to memory and builds the descriptor.
 Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec) {
@@ -884,6 +884,90 @@ unsigned test_timing(const Case& c) {
   return finish(bench, ran);
 }
 
+// WINDOW-INDEPENDENT TIMING BESIDE ANOTHER JOB
+
+// A CRT job on ring 0 beside the same background MODEXP on ring 1, run three
+// times from reset with dp = dq = 1, dp and dq all ones, and random dp and dq
+// of equal length. Both jobs' CYCLES must repeat exactly across the runs,
+// because no table read may depend on a window value.
+unsigned test_timing_beside(const Case& c) {
+  const unsigned half_words = unsigned(c.get("half", 4));
+  const unsigned w = unsigned(c.get("w", 5));
+  const unsigned background_w = unsigned(c.get("bgw", 3));
+  const unsigned bits = 64 * half_words, s = 2 * half_words;
+  const unsigned e_bits = 2 * bits;
+  const uint8_t flags = c.get("r2n", 1) ? (FLAG_R2N | FLAG_R2P | FLAG_R2Q) : 0;
+
+  // Operands come from their own generator, so every run's bench sees the same draws.
+  std::mt19937_64 operands(c.seed() ^ 0xc47ull);
+  struct Member {
+    KeyForm form;
+    BigNum e;
+    const char* name;
+  };
+  const Member members[] = {
+      {KeyForm::ONE, BigNum(1), "dp=dq=1"},
+      {KeyForm::ONES, BigNum(0), "dp=dq all ones"},
+      {KeyForm::STANDARD, BigNum(65537), "dp, dq random"},
+  };
+  std::vector<CrtSpec> measured;
+  for (const Member& member : members) {
+    CrtKey key = key_for(operands, bits, bits, member.form, true, member.e);
+    CrtSpec spec = crt_spec(key, BigNum::random_below(key.n, operands), w, flags);
+    spec.e_bits = e_bits;
+    spec.align = 5;
+    spec.result_align = 11;
+    measured.push_back(spec);
+  }
+  // long enough by default to run beside both exponent chains
+  JobSpec background = long_job(operands, s, unsigned(c.get("bgx", 64 * s)));
+  background.window = background_w;
+  background.align = 3;
+  background.result_align = 7;
+
+  unsigned errors = 0;
+  std::vector<uint32_t> measured_cycles, background_cycles;
+  for (unsigned run = 0; run < 3; run++) {
+    BenchOptions o = options(c);
+    o.bp = Backpressure();
+    Bench bench(o);
+    bench.reset(8);
+    setup_rings(bench, 2);
+    Placer placer(bench, true);
+    const int m = bench.add_job(0, build_crt(bench, placer, measured[run]), std::string("measured CRT, ") + members[run].name);
+    const int b = bench.add_job(1, build(bench, placer, background), "background MODEXP");
+    wait_filled(bench);
+    bench.enable(true);
+    const bool ran = bench.run_jobs(allowance(bench));
+    const Job& measured_job = bench.jobs()[m];
+    const Job& background_job = bench.jobs()[b];
+    printf("    run %u (%s): measured CYCLES %u, background CYCLES %u\n", run, members[run].name,
+           measured_job.record.cycles, background_job.record.cycles);
+    if (measured_job.completed && background_job.completed) {
+      measured_cycles.push_back(measured_job.record.cycles);
+      background_cycles.push_back(background_job.record.cycles);
+    }
+    errors += finish(bench, ran);
+  }
+  if (measured_cycles.size() != 3) {
+    printf("    ERROR: not every run completed both jobs\n");
+    return errors + 1;
+  }
+  for (unsigned run = 1; run < 3; run++) {
+    if (measured_cycles[run] != measured_cycles[0]) {
+      printf("    ERROR: CRT job with %s took %u cycles, with %s %u\n", members[run].name, measured_cycles[run],
+             members[0].name, measured_cycles[0]);
+      errors++;
+    }
+    if (background_cycles[run] != background_cycles[0]) {
+      printf("    ERROR: background job beside %s took %u cycles, beside %s %u\n", members[run].name,
+             background_cycles[run], members[0].name, background_cycles[0]);
+      errors++;
+    }
+  }
+  return errors;
+}
+
 // COMPLETION RING FULL
 
 unsigned test_cq_full(const Case& c) {
@@ -1045,10 +1129,12 @@ unsigned test_random(const Case& c) {
   setup_random_rings(bench, rings, true);
   bench.enable(true);
   const bool all_types = c.text("types", "modexp,modmul") == "all";
+  const unsigned crt_max = unsigned(std::min(c.get("crtmax", s_max), 64l));
+  const unsigned crt_min = unsigned(std::min(c.get("crtmin", s_min), long(crt_max)));
   for (long i = 0; i < count; i++) {
     if (all_types) {
       std::string what;
-      Descriptor d = random_any(bench, placer, s_min, s_max, x_max, &what);
+      Descriptor d = random_any(bench, placer, s_min, s_max, x_max, crt_min, crt_max, &what);
       unsigned ring = unsigned(rng() % rings);
       bench.add_job(ring, d, "random #" + std::to_string(i) + " ring " + std::to_string(ring) + " " + what);
       continue;
@@ -1158,7 +1244,8 @@ unsigned test_utilization(const Case& c) {
 
 // SEVERAL RINGS
 
-// Jobs on several rings of both classes, completions checked per ring
+// Jobs on several rings of both classes, completions checked per ring. With
+// errors=1 a third of the jobs carry an argument or bus error.
 unsigned test_rings(const Case& c) {
   Bench bench(options(c));
   bench.reset(8);
@@ -1166,6 +1253,7 @@ unsigned test_rings(const Case& c) {
   std::mt19937_64& rng = bench.rng();
   const unsigned rings = unsigned(c.get("rings", 4));
   const long per_ring = c.get("jobs", 3);
+  const bool errors = c.get("errors", 0);
   for (unsigned ring = 0; ring < rings; ring++) {
     RingSetup setup = ring_at(ring);
     setup.sq_log2 = 2 + ring % 3;
@@ -1187,8 +1275,29 @@ unsigned test_rings(const Case& c) {
       spec.x = BigNum::random_bits(spec.x_bits, rng);
       if (spec.x.is_zero()) spec.x = BigNum(1);
       spec.r2n = rng() % 2;
-      bench.add_job(ring, build(bench, placer, spec),
-                    "ring " + std::to_string(ring) + " job " + std::to_string(i));
+      std::string label = "ring " + std::to_string(ring) + " job " + std::to_string(i);
+      if (!errors || rng() % 3) {
+        bench.add_job(ring, build(bench, placer, spec), label);
+        continue;
+      }
+      // an argument error, or a bus error on an operand read or the result write
+      const unsigned kind = unsigned(rng() % 5);
+      if (kind == 0) spec.a = spec.n;
+      if (kind == 1) spec.n = BigNum::sub(spec.n, BigNum(1));
+      if (kind == 2) spec.x = BigNum(0);
+      Descriptor d = build(bench, placer, spec);
+      const uint64_t length = 8ull * spec.s;
+      const uint32_t resp = rng() % 2 ? RESP_SLVERR : RESP_DECERR;
+      if (kind == 3) {
+        const uint64_t middle = d.ptr(D_PTR_A) + rng() % length;
+        bench.mem().add_error({middle, middle + 1, resp, true, false});
+      }
+      if (kind == 4) {
+        const uint64_t middle = d.ptr(D_PTR_RESULT) + rng() % length;
+        bench.mem().add_error({middle, middle + 1, resp, false, true});
+      }
+      const char* names[] = {" base N", " even N", " zero X", " read error", " write error"};
+      bench.add_job(ring, d, label + names[kind]);
     }
   }
   bench.enable(true);
@@ -1231,6 +1340,46 @@ unsigned test_priority(const Case& c) {
   if (first_low < last_high)
     bench.fail("a low-class descriptor was fetched at cycle " + std::to_string(first_low) +
                " before the last high-class one at " + std::to_string(last_high));
+  return finish(bench, ran);
+}
+
+// A low-class job that holds a context must get a slot in its turn. Two
+// high-class jobs take both slots, the low-class job is then fetched, and only
+// then do three high-class rings fill up. Priority picks only the ring that
+// gets a free context, so the low-class job must end before the high-class
+// rings drain.
+unsigned test_priority_slots(const Case& c) {
+  Bench bench(options(c));
+  bench.reset(8);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 4));
+  const unsigned x_bits = unsigned(c.get("xbits", 256));
+  const long per_ring = c.get("jobs", 3);
+  setup_rings(bench, 4, [](unsigned ring) { return ring > 0; });
+  auto job = [&](unsigned ring, const std::string& name) {
+    JobSpec spec = long_job(rng, s, x_bits);
+    spec.window = 1 + unsigned(rng() % 5);
+    return bench.add_job(ring, build(bench, placer, spec), "ring " + std::to_string(ring) + " " + name);
+  };
+  const int first = job(1, "high, first");
+  const int second = job(2, "high, second");
+  wait_filled(bench);
+  bench.enable(true);
+  bench.run_until([&] { return bench.jobs()[first].fetched && bench.jobs()[second].fetched; }, 50000);
+  const int low = job(0, "low");
+  bench.run_until([&] { return bench.jobs()[low].fetched; }, 50000);
+  if (!bench.jobs()[low].fetched) bench.fail("the low-class job was not fetched while no high-class ring had work");
+  for (long i = 0; i < per_ring; i++) {
+    for (unsigned ring = 1; ring < 4; ring++) job(ring, "high #" + std::to_string(i));
+  }
+  const bool ran = bench.run_jobs(allowance(bench));
+
+  const Job& low_job = bench.jobs()[low];
+  unsigned high_after = 0;
+  for (const Job& other : bench.jobs()) high_after += other.ring > 0 && other.completed && other.cpl_aw_cycle > low_job.cpl_aw_cycle;
+  printf("    low-class job CYCLES %u, %u high-class jobs completed after it\n", low_job.record.cycles, high_after);
+  if (ran && high_after == 0) bench.fail("the low-class job in flight ended only after every high-class job");
   return finish(bench, ran);
 }
 
@@ -1282,7 +1431,8 @@ unsigned test_abort(const Case& c) {
 }
 
 // Commands at random points of random jobs: in the loads, the products, the
-// result write and after the completion.
+// result write and after the completion. With rings above 1 the command goes
+// to each ring in turn while the other rings keep running random jobs.
 unsigned test_abort_random(const Case& c) {
   Bench bench(options(c));
   start(bench);
@@ -1290,7 +1440,25 @@ unsigned test_abort_random(const Case& c) {
   std::mt19937_64& rng = bench.rng();
   const long rounds = c.get("rounds", 10);
   const std::string command = c.text("cmd", "mix");
+  const unsigned rings = unsigned(std::min(std::max(c.get("rings", 1), 1l), 8l));
+  for (unsigned ring = 1; ring < rings; ring++) {
+    RingSetup setup = ring_at(ring);
+    setup.high = ring % 2;
+    bench.setup_ring(ring, setup);
+  }
+  auto open_jobs = [&](unsigned ring) {
+    unsigned open = 0;
+    for (const Job& job : bench.jobs()) open += job.ring == ring && !job.completed && !job.lost;
+    return open;
+  };
   for (long round = 0; round < rounds && !bench.stuck(); round++) {
+    const unsigned target = unsigned(round % rings);
+    for (unsigned ring = 0; ring < rings; ring++) {
+      if (ring == target) continue;
+      while (open_jobs(ring) < 2)
+        bench.add_job(ring, build(bench, placer, random_spec(rng, 1, 8, 200)),
+                      "round " + std::to_string(round) + " beside, ring " + std::to_string(ring));
+    }
     JobSpec spec = long_job(rng, 1 + unsigned(rng() % 12), 8 + unsigned(rng() % 300));
     spec.window = 1 + unsigned(rng() % 5);
     if (rng() % 3 == 0) {
@@ -1299,8 +1467,8 @@ unsigned test_abort_random(const Case& c) {
     }
     if (rng() % 5 == 0) spec.a = spec.n;  // fails its checks
     spec.r2n = rng() % 2;
-    int id = bench.add_job(0, build(bench, placer, spec), "round " + std::to_string(round));
-    bench.run_until([&] { return bench.jobs()[id].fetched; }, 50000);
+    int id = bench.add_job(target, build(bench, placer, spec), "round " + std::to_string(round));
+    bench.run_until([&] { return bench.jobs()[id].fetched; }, 50000 + allowance(bench) * (rings > 1));
 
     // a delay spread over the job's life, past its end now and then
     const Descriptor& d = bench.jobs()[id].desc;
@@ -1309,21 +1477,23 @@ unsigned test_abort_random(const Case& c) {
     uint64_t delay = rng() % (span + 1);
     bench.run_until([] { return false; }, delay);
     bool reset = command == "reset" || (command == "mix" && rng() % 2);
+    // a job of another ring may hold the array, so the wait allows for it
+    const uint64_t limit = job_allowance(bench.jobs()[id].desc) + (rings > 1 ? allowance(bench) : 0);
     if (reset) {
-      bench.reset_ring(0);
-      bench.wait_reset_done(0, job_allowance(bench.jobs()[id].desc));
+      bench.reset_ring(target);
+      bench.wait_reset_done(target, limit);
     } else {
-      bench.abort_ring(0);
-      bench.run_until([&] { return bench.jobs()[id].completed; }, job_allowance(bench.jobs()[id].desc));
+      bench.abort_ring(target);
+      bench.run_until([&] { return bench.jobs()[id].completed; }, limit);
       if (!bench.jobs()[id].completed) bench.fail(bench.jobs()[id].label + ": no completion after CMD.ABORT");
-      uint32_t ctrl = bench.reg_read(ring_reg(0, RR_CTRL));
+      uint32_t ctrl = bench.reg_read(ring_reg(target, RR_CTRL));
       if (ctrl & 1) bench.fail("ring CTRL.ENABLE still set after CMD.ABORT");
     }
     const Job& job = bench.jobs()[id];
-    printf("    round %ld %s after %llu cycles at cycle %llu: %s, completion AW at %llu\n", round, reset ? "reset" : "abort",
-           (unsigned long long)delay, (unsigned long long)job.command_cycle,
+    printf("    round %ld ring %u %s after %llu cycles at cycle %llu: %s, completion AW at %llu\n", round, target,
+           reset ? "reset" : "abort", (unsigned long long)delay, (unsigned long long)job.command_cycle,
            job.completed ? status_name(job.record.status) : "no completion", (unsigned long long)job.cpl_aw_cycle);
-    bench.set_ring_enable(0, true);
+    bench.set_ring_enable(target, true);
   }
   bench.add_job(0, build(bench, placer, long_job(rng, 3, 100)), "after the commands");
   return run_and_finish(bench);
@@ -2054,14 +2224,15 @@ unsigned test_fold_mix(const Case& c) {
 // RANDOM MIX OF EVERY JOB TYPE
 
 // One random job of any opcode, with FOLD now and then. CRT halves are drawn
-// so that N stays within smin to smax words.
+// so that N stays within crt_min to crt_max words, because a CRT job's
+// exponents are as long as its halves.
 Descriptor random_any(Bench& bench, Placer& placer, unsigned s_min, unsigned s_max, unsigned x_max,
-                      std::string* label) {
+                      unsigned crt_min, unsigned crt_max, std::string* label) {
   std::mt19937_64& rng = bench.rng();
   const unsigned kind = unsigned(rng() % 8);
   char text[160];
-  if (kind < 2 && s_max >= 2) {
-    const unsigned s = std::max(2u, s_min + unsigned(rng() % (s_max - s_min + 1)));
+  if (kind < 2 && crt_max >= 2) {
+    const unsigned s = std::max(2u, crt_min + unsigned(rng() % (crt_max - crt_min + 1)));
     const unsigned pw = std::max(1u, std::min(32u, 1 + unsigned(rng() % (s - 1))));
     const unsigned qw = std::min(32u, std::max(1u, s - pw));
     const unsigned p_bits = 64 * pw - unsigned(rng() % 3 == 0 ? rng() % 40 : 0);
@@ -2110,6 +2281,35 @@ Descriptor random_any(Bench& bench, Placer& placer, unsigned s_min, unsigned s_m
 
 // FOUR RINGS OF CRT JOBS
 
+// Squarings that make R^2 mod h from 2^(128 + t), with L = t 2^v
+uint64_t r2_squarings(uint64_t length) {
+  unsigned v = 0;
+  while (!((length >> v) & 1)) v++;
+  return 6 + v;
+}
+
+// Column beats that a CRT job without FOLD puts through the array, from the
+// CRT schedule of the architecture note. Every product of L words has L rows
+// of L beats, the plain Garner product included.
+uint64_t crt_beats(const Descriptor& d) {
+  const uint64_t s = d.n_words(), w = d.window();
+  const uint64_t sp = d.p_words(), sq = d.q_words();
+  const uint64_t lp = sp + 1, lq = sq + 1, ln = s + 1, lb = std::max(lp, lq);
+  auto half = [&](uint64_t sh, bool r2_supplied) {
+    const uint64_t lh = sh + 1, windows = (64 * sh + w - 1) / w, chunks = (s + lh - 1) / lh;
+    uint64_t products = (2 * chunks - 1) + (1ull << w) - 1 + (windows - 1) * (w + 1) + 1;
+    if (!r2_supplied) products += r2_squarings(lh);
+    return products * lh * lh;
+  };
+  uint64_t beats = half(sp, d.flags() & FLAG_R2P) + half(sq, d.flags() & FLAG_R2Q);
+  const uint64_t garner_chunks = (sq + lp - 1) / lp;
+  beats += 2 * garner_chunks * lp * lp + lb * lb;
+  const uint64_t e_windows = (d.e_bits() + 1) / 2;
+  uint64_t verify = 4 + 3 * (e_windows - 1) + 1;
+  if (!(d.flags() & FLAG_R2N)) verify += r2_squarings(ln);
+  return beats + verify * ln * ln;
+}
+
 // Three high-class rings and one low-class ring full of RSA CRT jobs. Every job
 // must complete OK, the low-class ring's jobs must finish while the high-class
 // rings still have work, and the array's busy share is printed.
@@ -2152,12 +2352,26 @@ unsigned test_crt_rings(const Case& c) {
     end = std::max(end, job.cpl_aw_cycle);
   }
   if (ran && last > first) {
-    double share = double(uint32_t(busy_end - busy_start)) / double(num_pe) / double(last - first);
-    printf("    array busy %.1f%% of %llu cycles (%zu RSA-%u CRT jobs, w = 5, R2 supplied, on 4 rings)\n", 100.0 * share,
+    // The testbench's own count: every beat of every product of the schedule
+    uint64_t beats = 0;
+    bool exact = true;
+    for (const Job& job : bench.jobs()) {
+      beats += crt_beats(job.desc);
+      exact = exact && job.completed && job.record.status == ST_OK && !job.record.flags;
+    }
+    const uint64_t busy = uint32_t(busy_end - busy_start);
+    const double span = double(last - first);
+    const double share = double(busy) / double(num_pe) / span;
+    const double own_share = double(beats) / double(num_pe) / span;
+    printf("    array busy %.1f%% by BUSY_LO (%llu beats), %.1f%% by the schedule (%llu beats), of %llu cycles "
+           "(%zu RSA-%u CRT jobs, w = 5, R2 supplied, on 4 rings)\n",
+           100.0 * share, (unsigned long long)busy, 100.0 * own_share, (unsigned long long)beats,
            (unsigned long long)(last - first), bench.jobs().size(), bits);
     if (share > 1.0) bench.fail("busy count above the processing-element cycles");
+    if (exact && busy != beats)
+      bench.fail("BUSY_LO advanced " + std::to_string(busy) + " beats, the jobs' schedules hold " + std::to_string(beats));
     const long target = c.get("target", 0);  // percent, 0 prints only
-    if (target && share * 100.0 < double(target))
+    if (target && std::min(share, own_share) * 100.0 < double(target))
       bench.fail("array busy below the " + std::to_string(target) + "% target");
     if (high_rings > 0 && high_rings < 4 && low_done > high_done)
       bench.fail("the low-class ring finished at cycle " + std::to_string(low_done) +
@@ -2173,6 +2387,7 @@ void register_top_tests() {
   test_registry()["utilization"] = test_utilization;
   test_registry()["reset_random"] = test_reset_random;
   test_registry()["priority"] = test_priority;
+  test_registry()["priority_slots"] = test_priority_slots;
   test_registry()["abort"] = test_abort;
   test_registry()["abort_random"] = test_abort_random;
   test_registry()["cq_error"] = test_cq_error;
@@ -2184,6 +2399,7 @@ void register_top_tests() {
   test_registry()["args"] = test_args;
   test_registry()["bus_errors"] = test_bus_errors;
   test_registry()["timing"] = test_timing;
+  test_registry()["timing_beside"] = test_timing_beside;
   test_registry()["cq_full"] = test_cq_full;
   test_registry()["reset"] = test_reset;
   test_registry()["watchdog"] = test_watchdog;
