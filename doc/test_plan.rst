@@ -62,14 +62,17 @@ names, and a case line gives its test, seed and arguments.
      - a 4,096-bit MODEXP and a stream of 256-bit MODEXP jobs on two rings, with at least one small job inside the big one's span, all OK and no watchdog expiry
      - ``share_*``
    * - Four rings of CRT jobs
-     - three high-class rings and one low-class ring of RSA CRT jobs, all OK, with the low-class ring done before the high-class rings drain, and four full rings of RSA-2048 CRT jobs with the array busy at least 85% of the cycles from the first descriptor read to the last completion
+     - three high-class rings and one low-class ring of RSA CRT jobs, all OK, with the low-class ring done before the high-class rings drain, and four full rings of RSA-2048 CRT jobs (R² supplied) with the array busy at least 85% of the cycles from the first descriptor read to the last completion, by BUSY_LO and by the testbench's own count, which must agree
      - ``crt_rings_*``
    * - Mixed modes
      - two FOLD jobs and an R²-absent MODEXP submitted together on three rings, in flight together, all OK
      - ``fold_mix*``
    * - Rings
-     - several rings at once, priority classes, full completion ring, abort and ring reset at random points
-     - ``rings_*``, ``priority``, ``cq_full``, ``abort*``, ``ring_reset``
+     - every ring at once with random jobs, backpressure and argument and bus errors, priority classes, full completion ring holding only its own ring, abort and ring reset of each ring at random points while the other rings run
+     - ``rings_*``, ``priority*``, ``cq_full``, ``abort*``, ``ring_reset``
+   * - Window independence under contention
+     - a CRT job beside the same background MODEXP on another ring, run from reset with dp = dq = 1, all ones and random, both jobs' CYCLES equal across the runs (the MODEXP form at s = 64 and w = 5 is ``fault_timing_s64``)
+     - ``timing_beside_*``
    * - Reset
      - block reset in mid-traffic with the memory reset too, an access in the first cycle after reset, outputs low from the first reset cycle
      - ``reset_*``, ``registers``
@@ -79,6 +82,58 @@ names, and a case line gives its test, seed and arguments.
    * - Utilization
      - array busy count against the testbench's own count with four rings of 2,048-bit jobs
      - ``utilization_2048``
+
+Rings
+-----
+
+The ring cases work from the ring rules of the interface note. Each ring has
+its own submission and completion bases, 64 KB apart, and its own sizes,
+class and interrupt enable.
+
+* ``rings_*`` put jobs on four or eight rings at once. With ``errors=1`` a
+  third of the jobs carry a base not below N, an even modulus, a zero exponent,
+  or a SLVERR or DECERR on one byte of an operand read or of the result write.
+  The other jobs on the same ring must still complete OK.
+* ``priority`` fills eight rings before ENABLE, and no low-class descriptor may
+  be fetched before the last high-class one. ``priority_slots`` checks that the
+  class picks only the ring that gets a free context. Two high-class jobs take
+  both slots, a low-class job is then fetched, and three high-class rings fill
+  up behind it. The low-class job must complete before the last high-class job.
+* ``cq_full`` holds ring 0's two-entry completion ring full while ring 1 runs,
+  and no descriptor of ring 0 may be fetched while it is full.
+* ``abort_random`` issues CMD.ABORT or CMD.RESET at a random point of a job's
+  life (loads, products, result write, after the completion). With ``rings``
+  above 1 the command goes to each ring in turn while the other rings keep two
+  random jobs each in flight.
+* ``reset_*`` reset the block and the memory model in mid-traffic, and the
+  first register access is made in the first cycle after reset.
+* ``fold_mix`` submits two FOLD jobs and an R²-absent job together on three
+  rings, and ``share_*`` a 4,096-bit job beside a stream of 256-bit jobs.
+
+The throughput case ``crt_rings_2048_same`` fills four rings with three RSA-2048
+CRT jobs each (w = 5, R² supplied, no backpressure). It prints the array busy
+share from BUSY_LO and from the testbench's own count. The testbench count is
+the number of products of each length in the CRT schedule of the architecture
+note times L² (L rows of L beats), summed over the jobs. The two counts must be
+equal when every job completes OK without RETRIED, and the case fails if either
+share is below 85 %. It simulates about 1.3 million cycles, so it is in
+``full.list``, not in the CI set.
+
+Regression
+----------
+
+``make regress`` runs ``dv/tests/cases/regress.list``: 2,000 jobs on fixed
+seeds over every opcode, with FOLD on a third of the non-CRT jobs, R² supplied
+and absent, w = 1 to 5, alignments at every byte offset, moduli from one word
+to 4,096 bits and two to eight rings with every backpressure level. Every
+result is compared with the model, and the model with OpenSSL. Eight bands of
+the ``random`` test with ``types=all`` hold 1,999 jobs, and one RSA-4096 CRT
+job completes the 2,000. A CRT job's exponents are as long as its halves, so
+``crtmin`` and ``crtmax`` bound the CRT modulus of a band in words, and the
+exponent lengths of the other jobs fall as the moduli grow. The whole run is
+about 20 million cycles, a few hours at the top level's speed on one core.
+``make test-top`` runs ``regress_ci`` in CI, the first 30 jobs of
+``regress_02`` (the same seed and arguments, so the same jobs).
 
 Every memory write must be a result that matches the model at its descriptor's
 result address, or a completion record in its slot. Anything else fails the
