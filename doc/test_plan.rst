@@ -99,6 +99,8 @@ class and interrupt enable.
   class picks only the ring that gets a free context. Two high-class jobs take
   both slots, a low-class job is then fetched, and three high-class rings fill
   up behind it. The low-class job must complete before the last high-class job.
+  ``priority_alu`` does the same with FOLD jobs, whose every product waits for
+  a FOLD on the ALU, so the ALU queue is contended as well.
 * ``cq_full`` holds ring 0's two-entry completion ring full while ring 1 runs,
   and no descriptor of ring 0 may be fetched while it is full.
 * ``abort_random`` issues CMD.ABORT or CMD.RESET at a random point of a job's

@@ -1347,7 +1347,8 @@ unsigned test_priority(const Case& c) {
 // high-class jobs take both slots, the low-class job is then fetched, and only
 // then do three high-class rings fill up. Priority picks only the ring that
 // gets a free context, so the low-class job must end before the high-class
-// rings drain.
+// rings drain. With fold=1 every job is a FOLD job and the ALU queue is
+// contended as well.
 unsigned test_priority_slots(const Case& c) {
   Bench bench(options(c));
   bench.reset(8);
@@ -1357,9 +1358,17 @@ unsigned test_priority_slots(const Case& c) {
   const unsigned x_bits = unsigned(c.get("xbits", 256));
   const long per_ring = c.get("jobs", 3);
   setup_rings(bench, 4, [](unsigned ring) { return ring > 0; });
+  const bool fold = c.get("fold", 0);
   auto job = [&](unsigned ring, const std::string& name) {
     JobSpec spec = long_job(rng, s, x_bits);
     spec.window = 1 + unsigned(rng() % 5);
+    if (fold) {
+      // every product waits for a FOLD on the ALU, so the ALU queue decides the order
+      spec.flags = FLAG_FOLD;
+      spec.r2n = false;
+      spec.n = fold_modulus(64 * s, random_fold_c(rng, fold_c_bits(64 * s)));
+      spec.a = BigNum::random_below(spec.n, rng);
+    }
     return bench.add_job(ring, build(bench, placer, spec), "ring " + std::to_string(ring) + " " + name);
   };
   const int first = job(1, "high, first");
