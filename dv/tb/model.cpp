@@ -1,5 +1,6 @@
 #include "model.h"
 
+#include <algorithm>
 #include <stdexcept>
 
 #include "ref_openssl.h"
@@ -54,7 +55,10 @@ unsigned schedule_products(const Descriptor& desc) {
     squarings = 6 + v;
   }
   if (desc.opcode() == OP_MODMUL) return 2 + squarings;
-  unsigned w = desc.window(), windows = (desc.x_bits() + w - 1) / w;
+  // A 64-word MODEXP runs w = 5 on the w = 4 table, because 32 entries of 65 words do not fit one bank.
+  unsigned w = desc.window();
+  if (desc.opcode() == OP_MODEXP && s == 64) w = std::min(w, 4u);
+  unsigned windows = (desc.x_bits() + w - 1) / w;
   return (1u << w) + (windows - 1) * (w + 1) + 1 + squarings;
 }
 
