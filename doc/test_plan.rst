@@ -118,8 +118,9 @@ share from BUSY_LO and from the testbench's own count. The testbench count is
 the number of products of each length in the CRT schedule of the architecture
 note times L² (L rows of L beats), summed over the jobs. The two counts must be
 equal when every job completes OK without RETRIED, and the case fails if either
-share is below 85 %. It simulates about 1.3 million cycles, so it is in
-``full.list``, not in the CI set.
+share is below 85 %. It simulates about 1.2 million cycles, so it is in
+``full.list``, not in the CI set. On the current RTL both counts gave 9,121,800
+beats in 1,222,049 cycles, a busy share of 93.3 %, and the case took 513 s.
 
 Regression
 ----------
@@ -136,6 +137,46 @@ exponent lengths of the other jobs fall as the moduli grow. The whole run is
 about 20 million cycles, a few hours at the top level's speed on one core.
 ``make test-top`` runs ``regress_ci`` in CI, the first 30 jobs of
 ``regress_02`` (the same seed and arguments, so the same jobs).
+
+The first run was made on one core at low priority beside other builds. It was
+started with ``make regress``, and its last cases ran in a second process of
+the same build, from the same lines in reverse order, so that every case
+finished in time. Each case passed with no error, and the run time summed
+over the cases was about 2.5 hours.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Jobs
+     - Seconds
+   * - ``regress_00``
+     - 300
+     - 941
+   * - ``regress_01``
+     - 300
+     - 839
+   * - ``regress_02``
+     - 300
+     - 1,171
+   * - ``regress_03``
+     - 250
+     - 1,003
+   * - ``regress_04``
+     - 250
+     - 909
+   * - ``regress_05``
+     - 200
+     - 1,007
+   * - ``regress_06``
+     - 200
+     - 1,164
+   * - ``regress_07``
+     - 199
+     - 695
+   * - ``regress_crt_4096``
+     - 1
+     - 2,564, of which the process was stopped for about 22 minutes while other cases ran
 
 Every memory write must be a result that matches the model at its descriptor's
 result address, or a completion record in its slot. Anything else fails the
