@@ -90,6 +90,15 @@ module ozp_exp_bound #(
   reg  [    BOUND_W-1:0] total_reg;
   reg                    done_reg;
 
+  // job terms, registered once the counts they use have settled
+  reg  [           15:0] products_n_reg;
+  reg  [           15:0] products_p_reg;
+  reg  [           15:0] products_q_reg;
+  reg  [           15:0] alu_units_reg;
+  reg  [           15:0] chains_reg;
+  reg  [           11:0] io_words_reg;
+  reg  [    BOUND_W-1:0] closing_reg;
+
   reg  [    BOUND_W-1:0] op_mcand;
   reg  [      MPL_W-1:0] op_mplier;
   reg  [      CNT_W-1:0] op_count;
@@ -113,6 +122,7 @@ module ozp_exp_bound #(
   wire [           15:0] chains;
   wire [           11:0] io_words;
   wire [      POS_W-1:0] ti_e;
+  wire [    BOUND_W-1:0] closing;
 
   // JOB TERMS
   assign len_n = words + 1'b1;
@@ -142,10 +152,10 @@ module ozp_exp_bound #(
       (crt ? CRT_ALU_OPS + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
        (r2p ? 16'd0 : 16'd130 + {9'd0, odd_p}) + (r2q ? 16'd0 : 16'd130 + {9'd0, odd_q}) :
        multi ? MULTIEXP_ALU_OPS : MODEXP_ALU_OPS) +
-      (fold ? 16'd1 + {products_n[14:0], 1'b0} + products_n :
+      (fold ? 16'd1 + {products_n_reg[14:0], 1'b0} + products_n_reg :
        r2n ? 16'd0 : 16'd129 + {9'd0, odd_n});
 
-  assign chains = (run && fold) ? products_n : !(run && crt) ? 16'd1 :
+  assign chains = (run && fold) ? products_n_reg : !(run && crt) ? 16'd1 :
       16'd5 + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
       {15'd0, ~r2p} + {15'd0, ~r2q};
 
@@ -157,6 +167,33 @@ module ozp_exp_bound #(
        multi ? {4'd0, len_n, 1'b0} + {5'd0, len_n} + {5'd0, x_words} + {5'd0, y_words} :
        {4'd0, len_n, 1'b0} + {5'd0, len_n}) +
       (r2n ? {5'd0, len_n} : 12'd0) + {5'd0, words};
+
+  // closing terms: 512 per chain, 4 per word moved, the plain product
+  assign closing = FIXED + {7'd0, chains_reg, 9'd0} + {18'd0, io_words_reg, 2'd0} +
+      ((run && crt) ? {18'd0, ll_b_reg} : {BOUND_W{1'b0}});
+
+  // TERM REGISTERS
+  // Every input of these sums settles at least 30 cycles before the step that
+  // reads the sum, so the stages add no latency to the bound.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      products_n_reg <= 16'd0;
+      products_p_reg <= 16'd0;
+      products_q_reg <= 16'd0;
+      alu_units_reg  <= 16'd0;
+      chains_reg     <= 16'd0;
+      io_words_reg   <= 12'd0;
+      closing_reg    <= {BOUND_W{1'b0}};
+    end else begin
+      products_n_reg <= products_n;
+      products_p_reg <= products_p;
+      products_q_reg <= products_q;
+      alu_units_reg  <= alu_units;
+      chains_reg     <= chains;
+      io_words_reg   <= io_words;
+      closing_reg    <= closing;
+    end
+  end
 
   // floor(y / w) = (y * recip) >> 14 for y below 4096
   always @(*) begin
@@ -228,22 +265,22 @@ module ozp_exp_bound #(
       end
       STEP_PN: begin
         op_mcand  = {18'd0, ll_n_reg};
-        op_mplier = products_n;
+        op_mplier = products_n_reg;
         op_count  = 5'd16;
       end
       STEP_PP: begin
         op_mcand  = {18'd0, ll_p_reg};
-        op_mplier = products_p;
+        op_mplier = products_p_reg;
         op_count  = 5'd16;
       end
       STEP_PQ: begin
         op_mcand  = {18'd0, ll_q_reg};
-        op_mplier = products_q;
+        op_mplier = products_q_reg;
         op_count  = 5'd16;
       end
       STEP_ALU: begin
         op_mcand  = {20'd0, len_n, 5'd0} + 32'd256;
-        op_mplier = alu_units;
+        op_mplier = alu_units_reg;
         op_count  = 5'd16;
       end
       default: begin
@@ -289,9 +326,7 @@ module ozp_exp_bound #(
         sum_reg   <= 1'b0;
         total_reg <= {BOUND_W{1'b0}};
       end else if (sum_reg) begin
-        // closing terms: 512 per chain, 4 per word moved, the plain product
-        total_reg <= total_reg + FIXED + {7'd0, chains, 9'd0} + {18'd0, io_words, 2'd0} +
-            ((run && crt) ? {18'd0, ll_b_reg} : {BOUND_W{1'b0}});
+        total_reg <= total_reg + closing_reg;
         sum_reg <= 1'b0;
         done_reg <= 1'b1;
       end else if (div_step) begin

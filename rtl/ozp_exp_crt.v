@@ -52,31 +52,31 @@ module ozp_exp_crt #(
     // CHAIN ENGINES
     output wire [            1:0] eng_go,
     input  wire [            1:0] eng_busy,
-    output reg  [            2:0] kind,
-    output reg                    r2n_chain,
-    output reg  [ `OZP_WIN_W-1:0] chain_window,
-    output reg  [ `OZP_LEN_W-1:0] len,
-    output reg  [            3:0] squares,
-    output reg  [`OZP_BITS_W-1:0] x_bits,
-    output reg  [      POS_W-1:0] top_index,
-    output reg  [      POS_W-1:0] top_pos,
-    output reg  [ `OZP_BANK_AW:0] mod_addr,
-    output reg  [ `OZP_BANK_AW:0] np_addr,
-    output reg  [ `OZP_BANK_AW:0] seed_addr,
-    output reg  [ `OZP_BANK_AW:0] rsq_addr,
-    output reg  [ `OZP_BANK_AW:0] base_addr,
-    output reg  [ `OZP_BANK_AW:0] conv_addr,
-    output reg                    conv_keep,
-    output reg                    table_bank,
-    output reg  [ `OZP_BANK_AW:0] exp_addr,
-    output reg  [ `OZP_BANK_AW:0] prod_a0,
-    output reg  [ `OZP_BANK_AW:0] prod_b0,
-    output reg  [ `OZP_BANK_AW:0] prod_d0,
-    output reg  [ `OZP_BANK_AW:0] prod_a1,
-    output reg  [ `OZP_BANK_AW:0] prod_b1,
-    output reg  [ `OZP_BANK_AW:0] prod_d1,
-    output reg                    prod_two,
-    output reg                    prod_plain,
+    output wire  [            2:0] kind,
+    output wire                    r2n_chain,
+    output wire  [ `OZP_WIN_W-1:0] chain_window,
+    output wire  [ `OZP_LEN_W-1:0] len,
+    output wire  [            3:0] squares,
+    output wire  [`OZP_BITS_W-1:0] x_bits,
+    output wire  [      POS_W-1:0] top_index,
+    output wire  [      POS_W-1:0] top_pos,
+    output wire  [ `OZP_BANK_AW:0] mod_addr,
+    output wire  [ `OZP_BANK_AW:0] np_addr,
+    output wire  [ `OZP_BANK_AW:0] seed_addr,
+    output wire  [ `OZP_BANK_AW:0] rsq_addr,
+    output wire  [ `OZP_BANK_AW:0] base_addr,
+    output wire  [ `OZP_BANK_AW:0] conv_addr,
+    output wire                    conv_keep,
+    output wire                    table_bank,
+    output wire  [ `OZP_BANK_AW:0] exp_addr,
+    output wire  [ `OZP_BANK_AW:0] prod_a0,
+    output wire  [ `OZP_BANK_AW:0] prod_b0,
+    output wire  [ `OZP_BANK_AW:0] prod_d0,
+    output wire  [ `OZP_BANK_AW:0] prod_a1,
+    output wire  [ `OZP_BANK_AW:0] prod_b1,
+    output wire  [ `OZP_BANK_AW:0] prod_d1,
+    output wire                    prod_two,
+    output wire                    prod_plain,
     // the q exponent chain on the second engine
     output wire [`OZP_BITS_W-1:0] q_x_bits,
     output wire [      POS_W-1:0] q_top_index,
@@ -164,6 +164,38 @@ module ozp_exp_crt #(
   wire                  unused_flags = ^{alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1],
                                          alu_rsp_flags[`OZP_AF_EQ-1:0]};
 
+  // chain shape, registered one cycle ahead of the engine's go
+  localparam SHAPE_W = 3 + 1 + `OZP_WIN_W + `OZP_LEN_W + 4 + `OZP_BITS_W + 2 * POS_W + 6 * AW +
+      2 + 7 * AW + 2;
+  reg  [           2:0] kind_next;
+  reg                   r2n_chain_next;
+  reg  [`OZP_WIN_W-1:0] chain_window_next;
+  reg  [`OZP_LEN_W-1:0] len_next;
+  reg  [           3:0] squares_next;
+  reg  [`OZP_BITS_W-1:0] x_bits_next;
+  reg  [     POS_W-1:0] top_index_next;
+  reg  [     POS_W-1:0] top_pos_next;
+  reg  [        AW-1:0] mod_addr_next;
+  reg  [        AW-1:0] np_addr_next;
+  reg  [        AW-1:0] seed_addr_next;
+  reg  [        AW-1:0] rsq_addr_next;
+  reg  [        AW-1:0] base_addr_next;
+  reg  [        AW-1:0] conv_addr_next;
+  reg                   conv_keep_next;
+  reg                   table_bank_next;
+  reg  [        AW-1:0] exp_addr_next;
+  reg  [        AW-1:0] prod_a0_next;
+  reg  [        AW-1:0] prod_b0_next;
+  reg  [        AW-1:0] prod_d0_next;
+  reg  [        AW-1:0] prod_a1_next;
+  reg  [        AW-1:0] prod_b1_next;
+  reg  [        AW-1:0] prod_d1_next;
+  reg                   prod_two_next;
+  reg                   prod_plain_next;
+  reg  [   SHAPE_W-1:0] shape_reg;
+  reg  [           1:0] go_reg;
+  wire [           1:0] go_next;
+
   // Horner operands of the current reduction
   wire                  bank;
   wire [`OZP_LEN_W-1:0] hlen;
@@ -197,7 +229,9 @@ module ozp_exp_crt #(
                  (half_reg ? r2q : r2p)) | ((step_reg == C_RDBL_N) & r2n);
 
   assign alu_req = alu_step & (phase_reg == PH_ISSUE) & ~stop;
-  assign eng_go = {(step_reg == C_EXP), chain_step} & {2{(phase_reg == PH_ISSUE) & ~stop & ~skip}};
+  assign go_next = {(step_reg == C_EXP), chain_step} &
+      {2{(phase_reg == PH_ISSUE) & ~stop & ~skip}};
+  assign eng_go = go_reg & {2{~stop}};
   assign done = done_reg;
   assign verified = equal_reg;
   assign q_x_bits = {len_q - 1'b1, 6'd0};
@@ -306,86 +340,129 @@ module ozp_exp_crt #(
 
   // CHAIN SHAPE OF THE FIRST ENGINE
   always @(*) begin
-    kind         = K_PROD;
-    r2n_chain    = 1'b1;
-    chain_window = window;
-    len          = hlen;
-    squares      = half_reg ? squares_q : squares_p;
-    x_bits       = {len_p - 1'b1, 6'd0};
-    top_index    = top_index_p;
-    top_pos      = top_pos_p;
-    mod_addr     = h_mod;
-    np_addr      = h_np;
-    seed_addr    = {bank, W_SEED};
-    rsq_addr     = h_rsq;
-    base_addr    = M_VAL;
-    conv_addr    = {1'b0, W_CONV};
-    conv_keep    = 1'b1;
-    table_bank   = 1'b0;
-    exp_addr     = P_EXP;
-    prod_a0      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
-    prod_b0      = h_rsq;
-    prod_d0      = (h_chunks == 7'd1) ? h_final : {bank, W_ACC};
-    prod_a1      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
-    prod_b1      = h_rsq;
-    prod_d1      = {bank, W_Y};
-    prod_two     = 1'b0;
-    prod_plain   = 1'b0;
+    kind_next         = K_PROD;
+    r2n_chain_next    = 1'b1;
+    chain_window_next = window;
+    len_next          = hlen;
+    squares_next      = half_reg ? squares_q : squares_p;
+    x_bits_next       = {len_p - 1'b1, 6'd0};
+    top_index_next    = top_index_p;
+    top_pos_next      = top_pos_p;
+    mod_addr_next     = h_mod;
+    np_addr_next      = h_np;
+    seed_addr_next    = {bank, W_SEED};
+    rsq_addr_next     = h_rsq;
+    base_addr_next    = M_VAL;
+    conv_addr_next    = {1'b0, W_CONV};
+    conv_keep_next    = 1'b1;
+    table_bank_next   = 1'b0;
+    exp_addr_next     = P_EXP;
+    prod_a0_next      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
+    prod_b0_next      = h_rsq;
+    prod_d0_next      = (h_chunks == 7'd1) ? h_final : {bank, W_ACC};
+    prod_a1_next      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
+    prod_b1_next      = h_rsq;
+    prod_d1_next      = {bank, W_Y};
+    prod_two_next     = 1'b0;
+    prod_plain_next   = 1'b0;
     case (step_reg)
       C_RSQ: begin
-        kind     = K_RSQ;
-        rsq_addr = {bank, W_RAW};
+        kind_next     = K_RSQ;
+        rsq_addr_next = {bank, W_RAW};
       end
       C_HSTEP: begin
-        prod_a0  = h_rsq;
-        prod_b0  = {bank, W_ACC};
-        prod_d0  = {bank, W_X};
-        prod_two = 1'b1;
+        prod_a0_next  = h_rsq;
+        prod_b0_next  = {bank, W_ACC};
+        prod_d0_next  = {bank, W_X};
+        prod_two_next = 1'b1;
       end
       C_EXP: begin
-        kind       = K_HALF;
-        len        = len_p;
-        mod_addr   = P_MOD;
-        np_addr    = P_NP;
-        rsq_addr   = {1'b0, `OZP_RG_RSQ};
-        table_bank = 1'b0;
+        kind_next       = K_HALF;
+        len_next        = len_p;
+        mod_addr_next   = P_MOD;
+        np_addr_next    = P_NP;
+        rsq_addr_next   = {1'b0, `OZP_RG_RSQ};
+        table_bank_next = 1'b0;
       end
       C_MUL_H: begin
-        prod_a0 = QINV;
-        prod_b0 = D_VAL;
-        prod_d0 = H_RAW;
+        prod_a0_next = QINV;
+        prod_b0_next = D_VAL;
+        prod_d0_next = H_RAW;
       end
       C_MUL_HQ: begin
         // the plain product covers h and q at the longer half length
-        len        = (len_p > len_q) ? len_p : len_q;
-        mod_addr   = Q_MOD;
-        np_addr    = Q_NP;
-        prod_a0    = H_VAL;
-        prod_b0    = Q_MOD;
-        prod_d0    = HQ_VAL;
-        prod_plain = 1'b1;
+        len_next        = (len_p > len_q) ? len_p : len_q;
+        mod_addr_next   = Q_MOD;
+        np_addr_next    = Q_NP;
+        prod_a0_next    = H_VAL;
+        prod_b0_next    = Q_MOD;
+        prod_d0_next    = HQ_VAL;
+        prod_plain_next = 1'b1;
       end
       C_VERIFY: begin
-        kind         = K_MODEXP;
-        r2n_chain    = r2n;
-        chain_window = 3'd2;
-        len          = len_n;
-        squares      = squares_n;
-        x_bits       = e_bits;
-        top_index    = top_index_e;
-        top_pos      = top_pos_e;
-        mod_addr     = N_MOD;
-        np_addr      = N_NP;
-        seed_addr    = N_SEED;
-        rsq_addr     = N_RSQ;
-        conv_addr    = V_RAW;
-        conv_keep    = 1'b0;
-        exp_addr     = E_EXP;
+        kind_next         = K_MODEXP;
+        r2n_chain_next    = r2n;
+        chain_window_next = 3'd2;
+        len_next          = len_n;
+        squares_next      = squares_n;
+        x_bits_next       = e_bits;
+        top_index_next    = top_index_e;
+        top_pos_next      = top_pos_e;
+        mod_addr_next     = N_MOD;
+        np_addr_next      = N_NP;
+        seed_addr_next    = N_SEED;
+        rsq_addr_next     = N_RSQ;
+        conv_addr_next    = V_RAW;
+        conv_keep_next    = 1'b0;
+        exp_addr_next     = E_EXP;
       end
       default: begin
-        kind = K_PROD;
+        kind_next = K_PROD;
       end
     endcase
+  end
+
+  // SHAPE AND GO REGISTERS
+  // The engines see the shape and the go one cycle after the step asks, so
+  // the step decode and the Horner offset add stay out of the command path.
+  assign {kind, r2n_chain, chain_window, len, squares, x_bits, top_index, top_pos, mod_addr,
+          np_addr, seed_addr, rsq_addr, base_addr, conv_addr, conv_keep, table_bank, exp_addr,
+          prod_a0, prod_b0, prod_d0, prod_a1, prod_b1, prod_d1, prod_two, prod_plain} = shape_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shape_reg <= {SHAPE_W{1'b0}};
+      go_reg    <= 2'b00;
+    end else begin
+      shape_reg <= {
+        kind_next,
+        r2n_chain_next,
+        chain_window_next,
+        len_next,
+        squares_next,
+        x_bits_next,
+        top_index_next,
+        top_pos_next,
+        mod_addr_next,
+        np_addr_next,
+        seed_addr_next,
+        rsq_addr_next,
+        base_addr_next,
+        conv_addr_next,
+        conv_keep_next,
+        table_bank_next,
+        exp_addr_next,
+        prod_a0_next,
+        prod_b0_next,
+        prod_d0_next,
+        prod_a1_next,
+        prod_b1_next,
+        prod_d1_next,
+        prod_two_next,
+        prod_plain_next
+      };
+      go_reg <= stop ? 2'b00 : go_next;
+    end
   end
 
   // PROGRAM
@@ -430,7 +507,8 @@ module ozp_exp_crt #(
         if ((alu_step && alu_taken) || chain_step) begin
           phase_reg <= PH_WAIT;
         end
-      end else if ((alu_step && alu_rsp) || (chain_step && (eng_busy == 2'b00))) begin
+      end else if ((alu_step && alu_rsp) ||
+                   (chain_step && (eng_busy == 2'b00) && (go_reg == 2'b00))) begin
         phase_reg <= PH_ISSUE;
         step_reg  <= step_reg + 1'b1;
         case (step_reg)
