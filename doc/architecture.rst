@@ -511,8 +511,8 @@ every region below is written by one step only.
      - Bank 1
    * - 0x000
      - TABLE
-     - entries 0 to 15 of a 32-entry table with s = 64, entry *i* at *i* L
-     - MODEXP table, entry *i* at *i* L (entries 16 to 31 at (*i* − 16) L with s = 64 and w = 5)
+     - 
+     - MODEXP table, entry *i* at *i* L
    * - 0x420
      - NPRIME
      - n' of N
@@ -956,9 +956,9 @@ and store ports the cycle counts of this job and of the jobs beside it would
 depend on the exponent. We keep every table in one bank:
 
 * MODEXP keeps its table in bank 1, away from X in bank 0. A table of 32
-  entries of 65 words does not fit one bank, so with s = 64 and w = 5 entries
-  16 to 31 go to bank 1 and entries 0 to 15 stay in bank 0. That case still
-  reads a bank chosen by the top window bit.
+  entries of 65 words does not fit one bank, so MODEXP with s = 64 runs a
+  requested w = 5 as w = 4 (16 entries). For a 4,096-bit exponent that is
+  5,132 products instead of 4,947.
 * Each CRT half keeps its table in its own bank, the same bank as its exponent,
   and the verification table is in bank 0. Its exponent e is public.
 * The MULTIEXP table is in bank 1, with Y, and X is in bank 0.
@@ -980,7 +980,12 @@ CRT
 
 The job runs as a fixed list of chains and ALU operations. The two
 exponentiations run at the same time, one chain per half on its own slot, and
-everything else runs one step at a time. For a half h (p or q) let s_h be its
+everything else runs one step at a time, except for three ALU operations whose
+results only a later step reads. NPRIME of q and NPRIME of N run while the first
+chains of the p half hold the array, and FINSUB of m_p·R mod p runs under the
+first Garner chain. A step that reads one of them waits in its issue phase until
+it is back. Each of these operations starts at a fixed point of the schedule, so
+the job's cycle count still depends on the sizes alone. For a half h (p or q) let s_h be its
 word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
 number of L_h-word chunks of c. Let K_g = ceil(s_q / L_p), the number of chunks
 of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
@@ -990,22 +995,24 @@ of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
    set.
 2. Checks, all of them every time: CHECK N, p and q (len s, s_p, s_q), CHECK
    dp and dq (len s_p, s_q), CHECK e (arg E_BITS mod 64), CMP c < N (len L_N).
-   Then NPRIME of p, q and N.
+   Then NPRIME of p. NPRIME of q and of N follow beside the chains.
 3. Steps 3 and 4 run for p and then for q. With the half's R² flag clear:
    RDBL into 0x380 with arg 128 + t_h, a chain of m_h = 6 + v_h squarings
    into 0x3c0, and FINSUB into RSQ. R² mod h must be below h for the Horner
    products.
 4. Horner steps, giving c·R mod h in table entry 1. The first
-   chain is M(c_top, R²). Each later chunk j, from the top down, is a chain of
-   M(R², acc) into X and M(c_j, R²) into Y, followed by RADD X + Y. The last
-   step writes entry 1. Every chunk is below R and R² below h, so each product
+   chain is M(c_top, R²), and with more than one chunk it goes on with
+   M(R², PREV) into X and M(c_j, R²) into Y for the next chunk down. Each later
+   chunk j is a chain of M(R², acc) into X and M(c_j, R²) into Y. Every chain
+   after the first is followed by RADD X + Y, and the last RADD writes entry 1. Every chunk is below R and R² below h, so each product
    stays below 2h, and RADD keeps the sum below 2h.
 5. The two exponent chains at once. Each is step 4 and 5 of MODEXP on its own
    bank, except that T1 is already in the table, so the table starts with
    T0 = M(R², 1). The p chain ends with M(T0, acc) into 0x440, which keeps
    m_p·R mod p. The q chain ends with M(1, acc) into 0x440, which gives m_q.
-6. Garner: FINSUB of m_p·R mod p and of m_q. Horner steps of m_q over p give
-   m_q·R mod p, then FINSUB and MODSUB give d = (m_p − m_q)·R mod p. A chain
+6. Garner: FINSUB of m_q. Horner steps of m_q over p give m_q·R mod p, with
+   FINSUB of m_p·R mod p beside the first chain, then FINSUB and MODSUB give
+   d = (m_p − m_q)·R mod p. A chain
    M(qinv, d) = qinv·(m_p − m_q) mod p and FINSUB give h below p. A plain
    product h·q on a chain of length L_b, and MODADD m_q + h·q mod N, give m.
    MODADD is exact because h·q < N and m < N.
@@ -1017,8 +1024,8 @@ of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 Per half, the products are P_h = (2 K_h − 1) + 2^w − 1 + (W_h − 1)(w + 1) + 1,
 plus m_h with that R² flag clear. Garner adds 2 K_g on p and one plain product
 of length L_b. Verification is P_v = 4 + 3(W_e − 1) + 1, plus m_N without R2N.
-The chains are C = K_p + K_q + K_g + 5, plus one per R² of p or q that is
-computed. The ALU operations other than RDBL are A_n = 18 + (K_p − 1) +
+The chains are at most C = K_p + K_q + K_g + 5 (one fewer per half with more
+than one chunk), plus one per R² of p or q that is computed. The ALU operations other than RDBL are A_n = 18 + (K_p − 1) +
 (K_q − 1) + (K_g − 1), plus one FINSUB per R² of p or q that is computed.
 
 MULTIEXP
@@ -1069,7 +1076,14 @@ with FOLD is rejected by check 1.
 Watchdog bound
 --------------
 
-The sequencer gives the fault manager this bound at the job's start. It counts
+The sequencer works this bound out by shift and add while the job's first
+loads are in flight, and arms the watchdog with it as soon as it is ready. The
+shift and add takes about 146 + K_p + K_q + K_g cycles from the decode (151 for
+RSA-2048 CRT). Jobs other than CRT take the chunk counts with L_p = L_q = 2, up
+to 211 cycles at s = 64. The checks do not start before the watchdog is armed,
+so every ALU operation and product of the job runs under it. A job that fails the
+descriptor checks loads nothing and arms the watchdog before it completes. A
+retry arms it again with the same bound before anything else. The bound counts
 every product as if each of its rows shared the array with a 65-word row of the
 other slot, serialised on one element:
 

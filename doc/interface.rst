@@ -479,7 +479,9 @@ A result is fully reduced (below N). Jobs of equal opcode, sizes, window and
 flags take the same number of cycles whatever the values of their operands,
 unless they complete with an error. MULTIEXP accepts w = 3 to 5 and runs them on
 the w = 2 joint table, because a joint table for larger w does not fit the
-32-entry table of a context. The result is the same.
+32-entry table of a context. MODEXP with N_WORDS = 64 runs w = 5 on the w = 4
+table, because 32 entries of 65 words do not fit the bank that holds the table.
+The result is the same.
 
 The FOLD flag computes with folding reduction for N = 2^k − c, where k is the
 bit length of N and c is below 2^32. It is accepted with MODEXP, MULTIEXP and

@@ -76,6 +76,8 @@ module ozp_exp_crt #(
     output wire  [ `OZP_BANK_AW:0] prod_b1,
     output wire  [ `OZP_BANK_AW:0] prod_d1,
     output wire                    prod_two,
+    output wire                    prod_mid,
+    output wire [ `OZP_BANK_AW:0] prod_d_mid,
     output wire                    prod_plain,
     // the q exponent chain on the second engine
     output wire [`OZP_BITS_W-1:0] q_x_bits,
@@ -161,12 +163,29 @@ module ozp_exp_crt #(
   reg  [           6:0] left_reg;  // chunks still to add
   reg                   equal_reg;
   reg                   done_reg;
+
+  // ALU operations run under the chains: n' of q and of N, FINSUB of m_p R
+  reg                   np_q_wait_reg;
+  reg                   np_n_wait_reg;
+  reg                   fin_p_wait_reg;
+  reg                   side_busy_reg;
+  reg  [           4:0] side_step_reg;
+  reg  [           4:0] side_step;
+  reg  [           4:0] alu_sel;
+  wire                  side_req;
+  wire                  side_room;
+  wire                  hold;
+  wire                  main_alu_req;
+  wire                  np_q_ready;
+  wire                  np_n_ready;
+  wire                  fin_p_ready;
+  wire                  needs_np_q;
   wire                  unused_flags = ^{alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1],
                                          alu_rsp_flags[`OZP_AF_EQ-1:0]};
 
   // chain shape, registered one cycle ahead of the engine's go
   localparam SHAPE_W = 3 + 1 + `OZP_WIN_W + `OZP_LEN_W + 4 + `OZP_BITS_W + 2 * POS_W + 6 * AW +
-      2 + 7 * AW + 2;
+      2 + 8 * AW + 3;
   reg  [           2:0] kind_next;
   reg                   r2n_chain_next;
   reg  [`OZP_WIN_W-1:0] chain_window_next;
@@ -191,6 +210,8 @@ module ozp_exp_crt #(
   reg  [        AW-1:0] prod_b1_next;
   reg  [        AW-1:0] prod_d1_next;
   reg                   prod_two_next;
+  reg                   prod_mid_next;
+  reg  [        AW-1:0] prod_d_mid_next;
   reg                   prod_plain_next;
   reg  [   SHAPE_W-1:0] shape_reg;
   reg  [           1:0] go_reg;
@@ -228,9 +249,34 @@ module ozp_exp_crt #(
   assign skip = (((step_reg == C_RDBL) | (step_reg == C_RSQ) | (step_reg == C_RFIN)) &
                  (half_reg ? r2q : r2p)) | ((step_reg == C_RDBL_N) & r2n);
 
-  assign alu_req = alu_step & (phase_reg == PH_ISSUE) & ~stop;
+  // SIDE OPERATIONS
+  // An operation whose result only a later step reads runs while a chain of
+  // this context owns the array. A step that reads it holds in its issue
+  // phase until it is back, and the side operation may then run in that step.
+  assign needs_np_q = chain_step & (bank | (step_reg == C_EXP) | (step_reg == C_MUL_HQ));
+  assign np_q_ready = ~np_q_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_Q));
+  assign np_n_ready = ~np_n_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_N));
+  assign fin_p_ready = ~fin_p_wait_reg & ~(side_busy_reg & (side_step_reg == C_FIN_P));
+  assign hold = (phase_reg == PH_ISSUE) & ~skip & ((needs_np_q & ~np_q_ready) |
+      ((step_reg == C_VERIFY) & ~np_n_ready) | ((step_reg == C_SUB) & ~fin_p_ready));
+  assign side_room = ((chain_step & ~skip) | hold) & ~side_busy_reg;
+  assign side_req = (np_q_wait_reg | np_n_wait_reg | fin_p_wait_reg) & side_room & ~stop;
+
+  always @(*) begin
+    if (np_q_wait_reg) begin
+      side_step = C_NP_Q;
+    end else if (np_n_wait_reg) begin
+      side_step = C_NP_N;
+    end else begin
+      side_step = C_FIN_P;
+    end
+    alu_sel = side_req ? side_step : step_reg;
+  end
+
+  assign main_alu_req = alu_step & (phase_reg == PH_ISSUE) & ~hold & ~side_busy_reg & ~stop;
+  assign alu_req = main_alu_req | side_req;
   assign go_next = {(step_reg == C_EXP), chain_step} &
-      {2{(phase_reg == PH_ISSUE) & ~stop & ~skip}};
+      {2{(phase_reg == PH_ISSUE) & ~stop & ~skip & ~hold}};
   assign eng_go = go_reg & {2{~stop}};
   assign done = done_reg;
   assign verified = equal_reg;
@@ -247,7 +293,7 @@ module ozp_exp_crt #(
     alu_y   = P_MOD;
     alu_m   = P_MOD;
     alu_dst = P_NP;
-    case (step_reg)
+    case (alu_sel)
       C_NP_Q: begin
         alu_op  = `OZP_ALU_NPRIME;
         alu_len = len_q;
@@ -365,10 +411,21 @@ module ozp_exp_crt #(
     prod_d1_next      = {bank, W_Y};
     prod_two_next     = 1'b0;
     prod_plain_next   = 1'b0;
+    prod_mid_next     = 1'b0;
+    prod_d_mid_next   = {bank, W_X};
     case (step_reg)
       C_RSQ: begin
         kind_next     = K_RSQ;
         rsq_addr_next = {bank, W_RAW};
+      end
+      C_HTOP: begin
+        // With a second chunk the chain goes on with the first Horner step,
+        // M(R^2, PREV) into X and M(c_j, R^2) into Y.
+        if (h_chunks != 7'd1) begin
+          prod_mid_next = 1'b1;
+          prod_two_next = 1'b1;
+          prod_a1_next  = {h_src[AW-1], h_src[BW-1:0] + offset_reg - {4'd0, hlen}};
+        end
       end
       C_HSTEP: begin
         prod_a0_next  = h_rsq;
@@ -427,7 +484,8 @@ module ozp_exp_crt #(
   // the step decode and the Horner offset add stay out of the command path.
   assign {kind, r2n_chain, chain_window, len, squares, x_bits, top_index, top_pos, mod_addr,
           np_addr, seed_addr, rsq_addr, base_addr, conv_addr, conv_keep, table_bank, exp_addr,
-          prod_a0, prod_b0, prod_d0, prod_a1, prod_b1, prod_d1, prod_two, prod_plain} = shape_reg;
+          prod_a0, prod_b0, prod_d0, prod_a1, prod_b1, prod_d1, prod_two, prod_plain, prod_mid,
+          prod_d_mid} = shape_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -459,9 +517,48 @@ module ozp_exp_crt #(
         prod_b1_next,
         prod_d1_next,
         prod_two_next,
-        prod_plain_next
+        prod_plain_next,
+        prod_mid_next,
+        prod_d_mid_next
       };
       go_reg <= stop ? 2'b00 : go_next;
+    end
+  end
+
+  // SIDE OPERATION STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_q_wait_reg  <= 1'b0;
+      np_n_wait_reg  <= 1'b0;
+      fin_p_wait_reg <= 1'b0;
+      side_busy_reg  <= 1'b0;
+      side_step_reg  <= C_NP_Q;
+    end else if (stop) begin
+      np_q_wait_reg  <= 1'b0;
+      np_n_wait_reg  <= 1'b0;
+      fin_p_wait_reg <= 1'b0;
+      side_busy_reg  <= 1'b0;
+    end else begin
+      if ((step_reg == C_IDLE) && go) begin
+        np_q_wait_reg <= 1'b1;
+        np_n_wait_reg <= 1'b1;
+      end else if (side_req && alu_taken) begin
+        side_busy_reg <= 1'b1;
+        side_step_reg <= side_step;
+        case (side_step)
+          C_NP_Q:  np_q_wait_reg <= 1'b0;
+          C_NP_N:  np_n_wait_reg <= 1'b0;
+          default: fin_p_wait_reg <= 1'b0;
+        endcase
+      end else if (side_busy_reg && alu_rsp) begin
+        side_busy_reg <= 1'b0;
+      end
+
+      // m_p R is in the store once both exponent chains have ended
+      if ((step_reg == C_EXP) && (phase_reg == PH_WAIT) && (eng_busy == 2'b00) &&
+          (go_reg == 2'b00) && !side_busy_reg && !(side_req && alu_taken)) begin
+        fin_p_wait_reg <= 1'b1;
+      end
     end
   end
 
@@ -504,14 +601,21 @@ module ozp_exp_crt #(
       end else if (skip) begin
         step_reg <= step_reg + 1'b1;
       end else if (phase_reg == PH_ISSUE) begin
-        if ((alu_step && alu_taken) || chain_step) begin
+        if ((main_alu_req && alu_taken) || (chain_step && !hold)) begin
           phase_reg <= PH_WAIT;
         end
       end else if ((alu_step && alu_rsp) ||
-                   (chain_step && (eng_busy == 2'b00) && (go_reg == 2'b00))) begin
+                   (chain_step && (eng_busy == 2'b00) && (go_reg == 2'b00) && !side_busy_reg &&
+                    !(side_req && alu_taken))) begin
         phase_reg <= PH_ISSUE;
         step_reg  <= step_reg + 1'b1;
         case (step_reg)
+          C_NP_P: begin
+            step_reg <= C_RDBL;
+          end
+          C_EXP: begin
+            step_reg <= C_FIN_Q;
+          end
           C_RFIN: begin
             offset_reg <= {BW{1'b0}};
             left_reg   <= 7'd1;
@@ -531,7 +635,7 @@ module ozp_exp_crt #(
             end else begin
               offset_reg <= offset_reg - {4'd0, hlen};
               left_reg   <= left_reg - 1'b1;
-              step_reg   <= C_HSTEP;
+              step_reg   <= (step_reg == C_HTOP) ? C_HADD : C_HSTEP;
             end
           end
           C_FIN_Q: begin

@@ -199,7 +199,6 @@ module ozp_exp_ctx #(
   reg [LW-1:0] p_odd_reg;
   reg [3:0] q_squares_reg;
   reg [LW-1:0] q_odd_reg;
-  reg table_split_reg;  // MODEXP table of 32 entries of 65 words over both banks
 
   // outstanding work
   reg [3:0] ld_count_reg;
@@ -217,6 +216,8 @@ module ozp_exp_ctx #(
   reg base_bad_reg;
   reg fold_bad_reg;
   reg verify_fail_reg;
+  reg wd_early_reg;  // load started, watchdog not yet armed
+  reg bound_ready_reg;
 
   wire [7:0] check_status;
   wire run_check;
@@ -320,6 +321,8 @@ module ozp_exp_ctx #(
   wire [AW-1:0] crt_b1;
   wire [AW-1:0] crt_d1;
   wire crt_two;
+  wire crt_mid;
+  wire [AW-1:0] crt_d_mid;
   wire crt_plain;
   wire [`OZP_BITS_W-1:0] crt_q_x_bits;
   wire [POS_W-1:0] crt_q_top_index;
@@ -587,6 +590,8 @@ module ozp_exp_ctx #(
       .prod_b1      (crt_b1),
       .prod_d1      (crt_d1),
       .prod_two     (crt_two),
+      .prod_mid     (crt_mid),
+      .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain),
       .q_x_bits     (crt_q_x_bits),
       .q_top_index  (crt_q_top_index),
@@ -632,8 +637,7 @@ module ozp_exp_ctx #(
       .multi      (multi_reg),
       .window     (window_reg),
       .len        (len_reg),
-      .table_bank (~table_split_reg),
-      .table_split(table_split_reg),
+      .table_bank (1'b1),
       .top_index  (top_index),
       .top_pos    (top_pos),
       .alu_req    (fold_alu_req),
@@ -686,8 +690,7 @@ module ozp_exp_ctx #(
       .base_b_addr  (A_BASE_B[AW-1:0]),
       .conv_addr    (crt_reg ? crt_conv : A_TMP1[AW-1:0]),
       .conv_keep    (crt_reg & crt_conv_keep),
-      .table_bank   (crt_reg ? crt_table_bank : ~table_split_reg),
-      .table_split  (~crt_reg & table_split_reg),
+      .table_bank   (crt_reg ? crt_table_bank : 1'b1),
       .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
       .exp_b_addr   (A_EXP_Y[AW-1:0]),
       .prod_a0      (fold_reg ? fold_a0 : crt_a0),
@@ -697,6 +700,8 @@ module ozp_exp_ctx #(
       .prod_b1      (crt_b1),
       .prod_d1      (crt_d1),
       .prod_two     (crt_two & ~fold_reg),
+      .prod_mid     (crt_reg & crt_mid),
+      .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain | fold_reg),
       .prod_a_one   (fold_reg & fold_a_one),
       .prod_b_one   (fold_reg & fold_b_one),
@@ -748,7 +753,6 @@ module ozp_exp_ctx #(
       .conv_addr    ({1'b1, 11'h440}),
       .conv_keep    (1'b0),
       .table_bank   (1'b1),
-      .table_split  (1'b0),
       .exp_addr     (A_DQ[AW-1:0]),
       .exp_b_addr   (A_DQ[AW-1:0]),
       .prod_a0      (A_Q[AW-1:0]),
@@ -758,6 +762,8 @@ module ozp_exp_ctx #(
       .prod_b1      (A_Q[AW-1:0]),
       .prod_d1      (A_Q[AW-1:0]),
       .prod_two     (1'b0),
+      .prod_mid     (1'b0),
+      .prod_d_mid   (A_Q[AW-1:0]),
       .prod_plain   (1'b0),
       .prod_a_one   (1'b0),
       .prod_b_one   (1'b0),
@@ -792,7 +798,7 @@ module ozp_exp_ctx #(
       (state_reg == S_FOLD);
   assign wd_count_en = running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) &
       ~alu_wait_reg & ~fm_stop;
-  assign wd_req = (state_reg == S_WDOG) & ~fm_stop;
+  assign wd_req = ((state_reg == S_WDOG) | (wd_early_reg & bound_ready_reg)) & ~fm_stop;
   assign wd_bound = bound_value;
   assign idle = (state_reg == S_IDLE);
   assign done_req = (state_reg == S_DONE);
@@ -825,7 +831,13 @@ module ozp_exp_ctx #(
           state_reg  <= S_PREP;
         end
         S_PREP: begin
-          state_reg <= S_BOUND;
+          // A job that runs loads its operands while the bound is worked out.
+          if (run_reg) begin
+            ld_index_reg <= 4'd0;
+            state_reg    <= S_LOAD;
+          end else begin
+            state_reg <= S_BOUND;
+          end
         end
         S_BOUND: begin
           if (bound_done) begin
@@ -852,7 +864,7 @@ module ozp_exp_ctx #(
           end
         end
         S_LOAD_WAIT: begin
-          if ((ld_count_reg == 4'd0) && !ld_taken) begin
+          if ((ld_count_reg == 4'd0) && !ld_taken && !wd_early_reg) begin
             alu_index_reg  <= 3'd0;
             n_size_bad_reg <= 1'b0;
             n_even_reg     <= 1'b0;
@@ -995,6 +1007,28 @@ module ozp_exp_ctx #(
     end
   end
 
+  // EARLY WATCHDOG START
+  // The first load goes out before the bound is ready. The watchdog is armed
+  // as soon as it is, and the checks wait for that, so every ALU operation and
+  // product of the job runs under it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wd_early_reg    <= 1'b0;
+      bound_ready_reg <= 1'b0;
+    end else begin
+      if (state_reg == S_PREP) begin
+        bound_ready_reg <= 1'b0;
+      end else if (bound_done) begin
+        bound_ready_reg <= 1'b1;
+      end
+      if ((state_reg == S_PREP) && run_reg) begin
+        wd_early_reg <= 1'b1;
+      end else if (wd_taken || fm_stop || (state_reg == S_IDLE)) begin
+        wd_early_reg <= 1'b0;
+      end
+    end
+  end
+
   // VERIFICATION MISMATCH
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1090,7 +1124,6 @@ module ozp_exp_ctx #(
       p_odd_reg     <= {LW{1'b0}};
       q_squares_reg <= 4'd0;
       q_odd_reg     <= {LW{1'b0}};
-      table_split_reg <= 1'b0;
     end else if (state_reg == S_DECODE) begin
       // sizes are clamped so that a rejected job still gives a small bound
       run_reg <= run_check;
@@ -1104,6 +1137,11 @@ module ozp_exp_ctx #(
       end else if ((opcode_reg == `OZP_OP_MULTIEXP) && (window_field_reg > 8'd2)) begin
         // v = min(w, 2) for the joint table
         window_reg <= 3'd2;
+      end else if ((opcode_reg == `OZP_OP_MODEXP) && (window_field_reg == 8'd5) &&
+                   (n_words_reg == 16'd64)) begin
+        // Every table read must touch the one table bank, and 32 entries of 65
+        // words do not fit a bank.
+        window_reg <= 3'd4;
       end else begin
         window_reg <= window_field_reg[`OZP_WIN_W-1:0];
       end
@@ -1140,10 +1178,6 @@ module ozp_exp_ctx #(
       p_odd_reg <= len_p_field >> trailing_p;
       q_squares_reg <= 4'd6 + {1'b0, trailing_q};
       q_odd_reg <= len_q_field >> trailing_q;
-      // Every table read of a job must touch the same bank whatever the window
-      // value, so the MODEXP table is kept whole in bank 1 when it fits.
-      table_split_reg <= (window_field_reg == 8'd5) && (n_words_reg == 16'd64) &&
-          (opcode_reg == `OZP_OP_MODEXP);
     end
   end
 

@@ -16,7 +16,6 @@ module ozp_exp_fold #(
     input  wire [`OZP_WIN_W-1:0] window,       // w, or v for MULTIEXP
     input  wire [`OZP_LEN_W-1:0] len,
     input  wire                  table_bank,
-    input  wire                  table_split,
     input  wire [     POS_W-1:0] top_index,
     input  wire [     POS_W-1:0] top_pos,
 
@@ -96,7 +95,7 @@ module ozp_exp_fold #(
   assign row_size = (window == 3'd2) ? 4'd4 : 4'd2;
   assign column = entry_reg[3:0] & (row_size - 1'b1);
   assign row_words = (window == 3'd2) ? {2'd0, len, 2'd0} : {3'd0, len, 1'b0};
-  assign entry1_addr = {table_bank & ~table_split, 4'd0, len};
+  assign entry1_addr = {table_bank, 4'd0, len};
 
   // TABLE OPERANDS
   // T0 = 1, T1 = A, T[2^v] = B, the first of every later row T[2^v] T[t - 2^v],
@@ -186,7 +185,7 @@ module ozp_exp_fold #(
             if (go) begin
               step_reg       <= modmul ? F_MODMUL : F_TABLE;
               entry_reg      <= 6'd0;
-              entry_addr_reg <= {table_bank & ~table_split, {BW{1'b0}}};
+              entry_addr_reg <= {table_bank, {BW{1'b0}}};
               left_reg       <= top_index;
               pos_reg        <= top_pos;
               first_reg      <= 1'b1;
@@ -215,11 +214,7 @@ module ozp_exp_fold #(
               F_TABLE: begin
                 entry_reg     <= entry_reg + 1'b1;
                 prev_addr_reg <= entry_addr_reg;
-                if (table_split && (entry_reg == 6'd15)) begin
-                  entry_addr_reg <= {1'b1, {BW{1'b0}}};
-                end else begin
-                  entry_addr_reg <= entry_addr_reg + {5'd0, len};
-                end
+                entry_addr_reg <= entry_addr_reg + {5'd0, len};
                 if (entry_reg == table_size - 1'b1) begin
                   step_reg <= F_WINDOW;
                 end

@@ -30,7 +30,6 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] conv_addr,
     input wire                  conv_keep,   // conversion by T0, result stays times R
     input wire                  table_bank,
-    input wire                  table_split, // entries 16 to 31 in bank 1
     input wire [`OZP_BANK_AW:0] exp_addr,
     input wire [`OZP_BANK_AW:0] exp_b_addr,  // MULTIEXP Y
     input wire [`OZP_BANK_AW:0] prod_a0,
@@ -40,6 +39,8 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] prod_b1,
     input wire [`OZP_BANK_AW:0] prod_d1,
     input wire                  prod_two,
+    input wire                  prod_mid,    // M(R^2, PREV) after the first product
+    input wire [`OZP_BANK_AW:0] prod_d_mid,
     input wire                  prod_plain,
     input wire                  prod_a_one,  // first product's A or B is the value 1
     input wire                  prod_b_one,
@@ -90,6 +91,7 @@ module ozp_exp_prog #(
   localparam CP_MX0 = 5'd22;
   localparam CP_MXI = 5'd23;
   localparam CP_FW = 5'd24;
+  localparam CP_PM = 5'd25;
 
   // WINDOW FETCH STATES
   localparam WF_IDLE = 2'd0;
@@ -127,7 +129,6 @@ module ozp_exp_prog #(
   reg  [             4:0] phase_reg;
   reg  [             3:0] rsq_left_reg;
   reg  [             4:0] entry_reg;
-  reg                     entry_bank_reg;
   reg  [          BW-1:0] entry_word_reg;
   reg  [  `OZP_WIN_W-1:0] square_left_reg;
   reg  [          BW-1:0] row_word_reg;  // j 2^v L of the mixed row
@@ -197,15 +198,14 @@ module ozp_exp_prog #(
       window_value = {3'd0, masked_bits[0], x_part_reg[0]};
     end
 
-    // A split table keeps entry i in bank i[4] at word (i mod 16) L, a
-    // single-bank table keeps it at word i L.
+    // entry i at word i L of the table bank
     entry_addr = {
-      table_split ? window_value[4] : table_bank,
+      table_bank,
       ({BW{window_value[0]}} & {4'd0, len}) +
                   ({BW{window_value[1]}} & {3'd0, len, 1'b0}) +
                   ({BW{window_value[2]}} & {2'd0, len, 2'b0}) +
                   ({BW{window_value[3]}} & {1'd0, len, 3'b0}) +
-                  ({BW{window_value[4] & ~table_split}} & {len, 4'b0})
+                  ({BW{window_value[4]}} & {len, 4'b0})
     };
   end
 
@@ -278,13 +278,13 @@ module ozp_exp_prog #(
         a_addr   = a_entry1;
         b_addr   = a_entry1;
         dst_en   = 1'b1;
-        dst_addr = {CTX, entry_bank_reg, entry_word_reg};
+        dst_addr = {CTX, table_bank, entry_word_reg};
         fence    = 1'b1;
       end
       CP_TI: begin
         a_src    = `OZP_ASRC_KEEP;
         dst_en   = 1'b1;
-        dst_addr = {CTX, entry_bank_reg, entry_word_reg};
+        dst_addr = {CTX, table_bank, entry_word_reg};
       end
       CP_FIRST: begin
         a_src        = `OZP_ASRC_STORE;
@@ -377,6 +377,14 @@ module ozp_exp_prog #(
         dst_en   = 1'b1;
         dst_addr = {CTX, prod_d0};
         plain    = prod_plain;
+        last     = ~prod_two & ~prod_mid;
+      end
+      CP_PM: begin
+        a_src    = `OZP_ASRC_STORE;
+        a_addr   = a_rsq;
+        dst_en   = 1'b1;
+        dst_addr = {CTX, prod_d_mid};
+        plain    = prod_plain;
         last     = ~prod_two;
       end
       CP_FW: begin
@@ -450,7 +458,6 @@ module ozp_exp_prog #(
       phase_reg       <= CP_START;
       rsq_left_reg    <= 4'd0;
       entry_reg       <= 5'd0;
-      entry_bank_reg  <= 1'b0;
       entry_word_reg  <= {BW{1'b0}};
       square_left_reg <= 3'd0;
       mult_left_reg   <= {POS_W{1'b0}};
@@ -463,7 +470,6 @@ module ozp_exp_prog #(
       phase_reg      <= CP_START;
       rsq_left_reg   <= squares;
       entry_reg      <= 5'd2;
-      entry_bank_reg <= table_bank;
       entry_word_reg <= {3'd0, len, 1'b0};
       mult_left_reg  <= top_index;
     end else if (cmd_fire) begin
@@ -489,12 +495,7 @@ module ozp_exp_prog #(
         end
         CP_T2, CP_TI: begin
           entry_reg <= entry_reg + 1'b1;
-          if (table_split && (entry_reg[3:0] == 4'hf)) begin
-            entry_bank_reg <= 1'b1;
-            entry_word_reg <= {BW{1'b0}};
-          end else begin
-            entry_word_reg <= entry_word_reg + {4'd0, len};
-          end
+          entry_word_reg <= entry_word_reg + {4'd0, len};
           if ({1'b0, entry_reg} == (6'd1 << window) - 6'd1) begin
             phase_reg <= after_table;
           end else begin
@@ -517,6 +518,9 @@ module ozp_exp_prog #(
           end
         end
         CP_P0: begin
+          phase_reg <= prod_mid ? CP_PM : prod_two ? CP_P1 : CP_END;
+        end
+        CP_PM: begin
           phase_reg <= prod_two ? CP_P1 : CP_END;
         end
         CP_MA:  phase_reg <= CP_M0;

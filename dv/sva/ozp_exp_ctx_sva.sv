@@ -26,10 +26,12 @@ module ozp_exp_ctx_sva (
     input wire       fm_retry,
     input wire       dma_busy,
     input wire       seq_drained,
-    input wire       wd_req
+    input wire       wd_req,
+    input wire       wd_early_reg
 );
 
   localparam S_IDLE = 5'd0;
+  localparam S_CHECK = 5'd7;
   localparam S_DONE = 5'd17;
   localparam S_DRAINED = 5'd19;
 
@@ -60,6 +62,9 @@ module ozp_exp_ctx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_drained |-> (ld_count_reg == 4'd0) && !alu_sent_reg && !st_out_reg && !dma_busy &&
       (&eng_drained));
+
+  // the watchdog is armed before the first ALU operation of a job
+  assert property (@(posedge clk) disable iff (!rst_n) (state_reg == S_CHECK) |-> !wd_early_reg);
 
   // a retry comes only to a drained context
   assert property (@(posedge clk) disable iff (!rst_n) fm_retry |-> (state_reg == S_DRAINED));
