@@ -978,15 +978,18 @@ store. P = 2, plus m without R2N.
 CRT
 ---
 
-The job runs as a fixed list of chains and ALU operations. The two
-exponentiations run at the same time, one chain per half on its own slot, and
-everything else runs one step at a time, except for three ALU operations whose
-results only a later step reads. NPRIME of q and NPRIME of N run while the first
-chains of the p half hold the array, and FINSUB of m_p·R mod p runs under the
-first Garner chain. A step that reads one of them waits in its issue phase until
-it is back. Each of these operations starts at a fixed point of the schedule, so
-the job's cycle count still depends on the sizes alone. For a half h (p or q) let s_h be its
-word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
+The job runs as a fixed list of chains and ALU operations. The Horner
+reductions of the two halves run at the same time, and so do the two
+exponentiations, with the p chains on the context's first chain engine and the
+q chains on its second, each on its own slot. Everything else runs one step at
+a time, except for three ALU operations whose results only a later step reads.
+NPRIME of q and NPRIME of N run beside the first chains that do not need them,
+and FINSUB of m_p·R mod p runs beside the first Garner chain. A step that reads
+one of them waits in its issue phase until it is back, and the operation may
+then run in that wait. Each of these operations starts at a fixed point of the
+schedule, so the job's cycle count still depends on the sizes alone.
+
+For a half h (p or q) let s_h be its word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
 number of L_h-word chunks of c. Let K_g = ceil(s_q / L_p), the number of chunks
 of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 
@@ -996,16 +999,19 @@ of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 2. Checks, all of them every time: CHECK N, p and q (len s, s_p, s_q), CHECK
    dp and dq (len s_p, s_q), CHECK e (arg E_BITS mod 64), CMP c < N (len L_N).
    Then NPRIME of p. NPRIME of q and of N follow beside the chains.
-3. Steps 3 and 4 run for p and then for q. With the half's R² flag clear:
-   RDBL into 0x380 with arg 128 + t_h, a chain of m_h = 6 + v_h squarings
-   into 0x3c0, and FINSUB into RSQ. R² mod h must be below h for the Horner
+3. For p and then for q, with the half's R² flag clear: RDBL into 0x380 with
+   arg 128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB
+   into RSQ. R² mod h must be below h for the Horner
    products.
-4. Horner steps, giving c·R mod h in table entry 1. The first
-   chain is M(c_top, R²), and with more than one chunk it goes on with
-   M(R², PREV) into X and M(c_j, R²) into Y for the next chunk down. Each later
-   chunk j is a chain of M(R², acc) into X and M(c_j, R²) into Y. Every chain
-   after the first is followed by RADD X + Y, and the last RADD writes entry 1. Every chunk is below R and R² below h, so each product
-   stays below 2h, and RADD keeps the sum below 2h.
+4. Horner steps for both halves at once, giving c·R mod h in table entry 1 of
+   each. The first chain of a half is M(c_top, R²), and with more than one
+   chunk it goes on with M(R², PREV) into X and M(c_j, R²) into Y for the next
+   chunk down. Each later chunk j is a chain of M(R², acc) into X and
+   M(c_j, R²) into Y. Each round of chains is followed by RADD X + Y of p and
+   then of q, for each half that has a chunk left, and the last RADD of a half
+   writes its entry 1. A half with fewer chunks sits out the later rounds.
+   Every chunk is below R and R² below h, so each product stays below 2h, and
+   RADD keeps the sum below 2h.
 5. The two exponent chains at once. Each is step 4 and 5 of MODEXP on its own
    bank, except that T1 is already in the table, so the table starts with
    T0 = M(R², 1). The p chain ends with M(T0, acc) into 0x440, which keeps
@@ -1024,8 +1030,9 @@ of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 Per half, the products are P_h = (2 K_h − 1) + 2^w − 1 + (W_h − 1)(w + 1) + 1,
 plus m_h with that R² flag clear. Garner adds 2 K_g on p and one plain product
 of length L_b. Verification is P_v = 4 + 3(W_e − 1) + 1, plus m_N without R2N.
-The chains are at most C = K_p + K_q + K_g + 5 (one fewer per half with more
-than one chunk), plus one per R² of p or q that is computed. The ALU operations other than RDBL are A_n = 18 + (K_p − 1) +
+The chains are at most C = K_p + K_q + K_g + 5 (fewer, because the halves share
+rounds and the first chain covers two chunks), plus one per R² of p or q that
+is computed. The ALU operations other than RDBL are A_n = 18 + (K_p − 1) +
 (K_q − 1) + (K_g − 1), plus one FINSUB per R² of p or q that is computed.
 
 MULTIEXP

@@ -79,7 +79,14 @@ module ozp_exp_crt #(
     output wire                    prod_mid,
     output wire [ `OZP_BANK_AW:0] prod_d_mid,
     output wire                    prod_plain,
-    // the q exponent chain on the second engine
+    // the q chains on the second engine
+    output wire [            2:0] q_kind,
+    output wire [ `OZP_BANK_AW:0] q_prod_a0,
+    output wire [ `OZP_BANK_AW:0] q_prod_b0,
+    output wire [ `OZP_BANK_AW:0] q_prod_d0,
+    output wire [ `OZP_BANK_AW:0] q_prod_a1,
+    output wire                   q_prod_two,
+    output wire                   q_prod_mid,
     output wire [`OZP_BITS_W-1:0] q_x_bits,
     output wire [      POS_W-1:0] q_top_index,
     output wire [      POS_W-1:0] q_top_pos
@@ -120,6 +127,7 @@ module ozp_exp_crt #(
   localparam C_FIN_V = 5'd22;
   localparam C_CMP = 5'd23;
   localparam C_END = 5'd24;
+  localparam C_HADD_Q = 5'd25;
 
   // STEP PHASES
   localparam PH_ISSUE = 1'b0;
@@ -161,6 +169,11 @@ module ozp_exp_crt #(
   reg                   garner_reg;  // Horner steps of m_q over p
   reg  [        BW-1:0] offset_reg;  // chunk offset
   reg  [           6:0] left_reg;  // chunks still to add
+  reg  [        BW-1:0] offset_q_reg;  // q half, beside the p half
+  reg  [           6:0] left_q_reg;
+  reg                   run_p_reg;  // half takes part in the next Horner chain
+  reg                   run_q_reg;
+  reg                   add_q_reg;  // q has X and Y to add after p
   reg                   equal_reg;
   reg                   done_reg;
 
@@ -214,6 +227,17 @@ module ozp_exp_crt #(
   reg  [        AW-1:0] prod_d_mid_next;
   reg                   prod_plain_next;
   reg  [   SHAPE_W-1:0] shape_reg;
+  localparam Q_SHAPE_W = 3 + 4 * AW + 2;
+  reg  [           2:0] q_kind_next;
+  reg  [        AW-1:0] q_prod_a0_next;
+  reg  [        AW-1:0] q_prod_b0_next;
+  reg  [        AW-1:0] q_prod_d0_next;
+  reg  [        AW-1:0] q_prod_a1_next;
+  reg                   q_prod_two_next;
+  reg                   q_prod_mid_next;
+  reg  [ Q_SHAPE_W-1:0] q_shape_reg;
+  wire                  horner_chain;
+  wire                  p_goes;
   reg  [           1:0] go_reg;
   wire [           1:0] go_next;
 
@@ -230,14 +254,19 @@ module ozp_exp_crt #(
   wire                  alu_step;
   wire                  skip;
 
-  assign bank = half_reg & ~garner_reg;
+  // The R^2 steps run for one half at a time, and the Horner chains of both
+  // halves run together with p on the first engine and q on the second.
+  assign bank = (half_reg & ~garner_reg & ((step_reg == C_RDBL) | (step_reg == C_RSQ) |
+      (step_reg == C_RFIN))) | (step_reg == C_HADD_Q);
   assign hlen = bank ? len_q : len_p;
   assign h_mod = bank ? Q_MOD : P_MOD;
   assign h_np = bank ? Q_NP : P_NP;
   assign h_rsq = {bank, `OZP_RG_RSQ};
   assign h_src = garner_reg ? MQ_VAL : C_VAL;
   assign h_final = garner_reg ? {1'b0, W_ACC} : {bank, 4'd0, hlen};
-  assign h_chunks = garner_reg ? chunks_g : (half_reg ? chunks_q : chunks_p);
+  assign h_chunks = garner_reg ? chunks_g : chunks_p;
+  assign horner_chain = (step_reg == C_HTOP) | (step_reg == C_HSTEP);
+  assign p_goes = ~((step_reg == C_HSTEP) & ~run_p_reg);
 
   assign chain_step = (step_reg == C_RSQ) | (step_reg == C_HTOP) | (step_reg == C_HSTEP) |
       (step_reg == C_EXP) | (step_reg == C_MUL_H) | (step_reg == C_MUL_HQ) |
@@ -253,7 +282,8 @@ module ozp_exp_crt #(
   // An operation whose result only a later step reads runs while a chain of
   // this context owns the array. A step that reads it holds in its issue
   // phase until it is back, and the side operation may then run in that step.
-  assign needs_np_q = chain_step & (bank | (step_reg == C_EXP) | (step_reg == C_MUL_HQ));
+  assign needs_np_q = chain_step & (bank | (step_reg == C_EXP) | (step_reg == C_MUL_HQ) |
+      (horner_chain & run_q_reg));
   assign np_q_ready = ~np_q_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_Q));
   assign np_n_ready = ~np_n_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_N));
   assign fin_p_ready = ~fin_p_wait_reg & ~(side_busy_reg & (side_step_reg == C_FIN_P));
@@ -275,7 +305,7 @@ module ozp_exp_crt #(
 
   assign main_alu_req = alu_step & (phase_reg == PH_ISSUE) & ~hold & ~side_busy_reg & ~stop;
   assign alu_req = main_alu_req | side_req;
-  assign go_next = {(step_reg == C_EXP), chain_step} &
+  assign go_next = {(step_reg == C_EXP) | (horner_chain & run_q_reg), chain_step & p_goes} &
       {2{(phase_reg == PH_ISSUE) & ~stop & ~skip & ~hold}};
   assign eng_go = go_reg & {2{~stop}};
   assign done = done_reg;
@@ -319,13 +349,13 @@ module ozp_exp_crt #(
         alu_m   = h_mod;
         alu_dst = h_rsq;
       end
-      C_HADD: begin
+      C_HADD, C_HADD_Q: begin
         alu_op  = `OZP_ALU_RADD;
         alu_len = hlen;
         alu_x   = {bank, W_X};
         alu_y   = {bank, W_Y};
         alu_m   = h_mod;
-        alu_dst = (left_reg == 7'd1) ? h_final : {bank, W_ACC};
+        alu_dst = (bank ? (left_q_reg == 7'd1) : (left_reg == 7'd1)) ? h_final : {bank, W_ACC};
       end
       C_FIN_P: begin
         alu_x   = {1'b0, W_CONV};
@@ -479,6 +509,44 @@ module ozp_exp_crt #(
     endcase
   end
 
+  // CHAIN SHAPE OF THE SECOND ENGINE
+  // The q Horner chains read c from bank 0 and keep X, Y and acc in bank 1.
+  always @(*) begin
+    q_kind_next     = horner_chain ? K_PROD : K_HALF;
+    q_prod_a0_next  = {C_VAL[AW-1], C_VAL[BW-1:0] + offset_q_reg};
+    q_prod_b0_next  = {1'b1, `OZP_RG_RSQ};
+    q_prod_d0_next  = (chunks_q == 7'd1) ? {1'b1, 4'd0, len_q} : {1'b1, W_ACC};
+    q_prod_a1_next  = {C_VAL[AW-1], C_VAL[BW-1:0] + offset_q_reg - {4'd0, len_q}};
+    q_prod_two_next = (chunks_q != 7'd1);
+    q_prod_mid_next = (chunks_q != 7'd1);
+    if (step_reg == C_HSTEP) begin
+      q_prod_a0_next  = {1'b1, `OZP_RG_RSQ};
+      q_prod_b0_next  = {1'b1, W_ACC};
+      q_prod_d0_next  = {1'b1, W_X};
+      q_prod_a1_next  = {C_VAL[AW-1], C_VAL[BW-1:0] + offset_q_reg};
+      q_prod_two_next = 1'b1;
+      q_prod_mid_next = 1'b0;
+    end
+  end
+
+  assign {q_kind, q_prod_a0, q_prod_b0, q_prod_d0, q_prod_a1, q_prod_two, q_prod_mid} = q_shape_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_shape_reg <= {Q_SHAPE_W{1'b0}};
+    end else begin
+      q_shape_reg <= {
+        q_kind_next,
+        q_prod_a0_next,
+        q_prod_b0_next,
+        q_prod_d0_next,
+        q_prod_a1_next,
+        q_prod_two_next,
+        q_prod_mid_next
+      };
+    end
+  end
+
   // SHAPE AND GO REGISTERS
   // The engines see the shape and the go one cycle after the step asks, so
   // the step decode and the Horner offset add stay out of the command path.
@@ -571,6 +639,11 @@ module ozp_exp_crt #(
       garner_reg <= 1'b0;
       offset_reg <= {BW{1'b0}};
       left_reg   <= 7'd0;
+      offset_q_reg <= {BW{1'b0}};
+      left_q_reg <= 7'd0;
+      run_p_reg  <= 1'b0;
+      run_q_reg  <= 1'b0;
+      add_q_reg  <= 1'b0;
       equal_reg  <= 1'b0;
       done_reg   <= 1'b0;
     end else if (stop) begin
@@ -588,12 +661,17 @@ module ozp_exp_crt #(
           equal_reg  <= 1'b0;
         end
       end else if (step_reg == C_HINIT) begin
-        // offset of the top chunk, (chunks - 1) L
-        if (left_reg == h_chunks) begin
+        // offsets of the top chunks, (chunks - 1) L
+        if ((left_reg == h_chunks) && (!run_q_reg || (left_q_reg == chunks_q))) begin
           step_reg <= C_HTOP;
-        end else begin
+        end
+        if (left_reg != h_chunks) begin
           offset_reg <= offset_reg + {4'd0, hlen};
           left_reg   <= left_reg + 1'b1;
+        end
+        if (run_q_reg && (left_q_reg != chunks_q)) begin
+          offset_q_reg <= offset_q_reg + {4'd0, len_q};
+          left_q_reg   <= left_q_reg + 1'b1;
         end
       end else if (step_reg == C_END) begin
         done_reg <= 1'b1;
@@ -617,31 +695,76 @@ module ozp_exp_crt #(
             step_reg <= C_FIN_Q;
           end
           C_RFIN: begin
-            offset_reg <= {BW{1'b0}};
-            left_reg   <= 7'd1;
-            step_reg   <= C_HINIT;
+            half_reg <= 1'b1;
+            if (half_reg) begin
+              step_reg <= C_HINIT;
+            end else begin
+              step_reg <= C_RDBL;
+            end
           end
-          C_HTOP, C_HADD: begin
+          C_HTOP: begin
+            // a half with one chunk has written its result, the others add
             if (left_reg == 7'd1) begin
-              // reduction done: next half, the exponent chains, or Garner
-              if (garner_reg) begin
-                step_reg <= C_FIN_G;
-              end else if (!half_reg) begin
-                half_reg <= 1'b1;
-                step_reg <= C_RDBL;
-              end else begin
-                step_reg <= C_EXP;
-              end
+              run_p_reg <= 1'b0;
             end else begin
               offset_reg <= offset_reg - {4'd0, hlen};
               left_reg   <= left_reg - 1'b1;
-              step_reg   <= (step_reg == C_HTOP) ? C_HADD : C_HSTEP;
+            end
+            if (run_q_reg && (left_q_reg == 7'd1)) begin
+              run_q_reg <= 1'b0;
+            end else if (run_q_reg) begin
+              offset_q_reg <= offset_q_reg - {4'd0, len_q};
+              left_q_reg   <= left_q_reg - 1'b1;
+              add_q_reg    <= 1'b1;
+            end
+            if (left_reg != 7'd1) begin
+              step_reg <= C_HADD;
+            end else if (run_q_reg && (left_q_reg != 7'd1)) begin
+              step_reg <= C_HADD_Q;
+            end else begin
+              step_reg <= garner_reg ? C_FIN_G : C_EXP;
+            end
+          end
+          C_HSTEP: begin
+            add_q_reg <= run_q_reg;
+            step_reg  <= run_p_reg ? C_HADD : C_HADD_Q;
+          end
+          C_HADD: begin
+            if (left_reg == 7'd1) begin
+              run_p_reg <= 1'b0;
+            end else begin
+              offset_reg <= offset_reg - {4'd0, hlen};
+              left_reg   <= left_reg - 1'b1;
+            end
+            if (add_q_reg) begin
+              step_reg <= C_HADD_Q;
+            end else if (left_reg != 7'd1) begin
+              step_reg <= C_HSTEP;
+            end else begin
+              step_reg <= garner_reg ? C_FIN_G : C_EXP;
+            end
+          end
+          C_HADD_Q: begin
+            add_q_reg <= 1'b0;
+            if (left_q_reg == 7'd1) begin
+              run_q_reg <= 1'b0;
+            end else begin
+              offset_q_reg <= offset_q_reg - {4'd0, len_q};
+              left_q_reg   <= left_q_reg - 1'b1;
+            end
+            if (run_p_reg || (left_q_reg != 7'd1)) begin
+              step_reg <= C_HSTEP;
+            end else begin
+              step_reg <= C_EXP;
             end
           end
           C_FIN_Q: begin
             garner_reg <= 1'b1;
             offset_reg <= {BW{1'b0}};
             left_reg   <= 7'd1;
+            run_p_reg  <= 1'b1;
+            run_q_reg  <= 1'b0;
+            add_q_reg  <= 1'b0;
             step_reg   <= C_HINIT;
           end
           C_CMP: begin
@@ -653,11 +776,20 @@ module ozp_exp_crt #(
         endcase
       end
 
-      // a skipped R^2 leads straight to the Horner steps
+      // after the R^2 steps of q, both Horner reductions start from chunk 0
       if (skip && (step_reg == C_RFIN)) begin
-        offset_reg <= {BW{1'b0}};
-        left_reg   <= 7'd1;
-        step_reg   <= C_HINIT;
+        half_reg <= 1'b1;
+        step_reg <= half_reg ? C_HINIT : C_RDBL;
+      end
+      if ((step_reg == C_RFIN) && half_reg &&
+          (skip || ((phase_reg == PH_WAIT) && alu_rsp))) begin
+        offset_reg   <= {BW{1'b0}};
+        left_reg     <= 7'd1;
+        offset_q_reg <= {BW{1'b0}};
+        left_q_reg   <= 7'd1;
+        run_p_reg    <= 1'b1;
+        run_q_reg    <= 1'b1;
+        add_q_reg    <= 1'b0;
       end
     end
   end

@@ -119,7 +119,6 @@ module ozp_exp_ctx #(
   // CHAIN KINDS
   localparam [2:0] K_MODEXP = 3'd0;
   localparam [2:0] K_MODMUL = 3'd1;
-  localparam [2:0] K_HALF = 3'd2;
   localparam [2:0] K_MULTI = 3'd5;
 
   // STORE ADDRESSES
@@ -324,6 +323,13 @@ module ozp_exp_ctx #(
   wire crt_mid;
   wire [AW-1:0] crt_d_mid;
   wire crt_plain;
+  wire [2:0] crt_q_kind;
+  wire [AW-1:0] crt_q_a0;
+  wire [AW-1:0] crt_q_b0;
+  wire [AW-1:0] crt_q_d0;
+  wire [AW-1:0] crt_q_a1;
+  wire crt_q_two;
+  wire crt_q_mid;
   wire [`OZP_BITS_W-1:0] crt_q_x_bits;
   wire [POS_W-1:0] crt_q_top_index;
   wire [POS_W-1:0] crt_q_top_pos;
@@ -593,6 +599,13 @@ module ozp_exp_ctx #(
       .prod_mid     (crt_mid),
       .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain),
+      .q_kind       (crt_q_kind),
+      .q_prod_a0    (crt_q_a0),
+      .q_prod_b0    (crt_q_b0),
+      .q_prod_d0    (crt_q_d0),
+      .q_prod_a1    (crt_q_a1),
+      .q_prod_two   (crt_q_two),
+      .q_prod_mid   (crt_q_mid),
       .q_x_bits     (crt_q_x_bits),
       .q_top_index  (crt_q_top_index),
       .q_top_pos    (crt_q_top_pos)
@@ -735,7 +748,7 @@ module ozp_exp_ctx #(
       .busy         (eng_busy[1]),
       .slot_wait    (eng_slot_wait[1]),
       .drained      (eng_drained[1]),
-      .kind         (K_HALF),
+      .kind         (crt_q_kind),
       .r2n          (1'b1),
       .window       (window_reg),
       .len          (q_len_reg),
@@ -755,15 +768,15 @@ module ozp_exp_ctx #(
       .table_bank   (1'b1),
       .exp_addr     (A_DQ[AW-1:0]),
       .exp_b_addr   (A_DQ[AW-1:0]),
-      .prod_a0      (A_Q[AW-1:0]),
-      .prod_b0      (A_Q[AW-1:0]),
-      .prod_d0      (A_Q[AW-1:0]),
-      .prod_a1      (A_Q[AW-1:0]),
-      .prod_b1      (A_Q[AW-1:0]),
-      .prod_d1      (A_Q[AW-1:0]),
-      .prod_two     (1'b0),
-      .prod_mid     (1'b0),
-      .prod_d_mid   (A_Q[AW-1:0]),
+      .prod_a0      (crt_q_a0),
+      .prod_b0      (crt_q_b0),
+      .prod_d0      (crt_q_d0),
+      .prod_a1      (crt_q_a1),
+      .prod_b1      (A_R2Q[AW-1:0]),
+      .prod_d1      ({1'b1, 11'h280}),
+      .prod_two     (crt_q_two),
+      .prod_mid     (crt_q_mid),
+      .prod_d_mid   ({1'b1, 11'h200}),
       .prod_plain   (1'b0),
       .prod_a_one   (1'b0),
       .prod_b_one   (1'b0),
