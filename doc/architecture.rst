@@ -568,7 +568,7 @@ overwritten, so a retry can start again from the store.
      - 
      - verification result before the final subtraction
    * - 0x200
-     - Horner X = M(acc, R²), later qinv·d before the final subtraction
+     - Horner X = M(acc, R²), later qinv·m_q mod p before the final subtraction
      - Horner X, later the verification result
    * - 0x280
      - Horner Y = M(chunk, R²)
@@ -576,14 +576,11 @@ overwritten, so a retry can start again from the store.
    * - 0x300
      - Horner accumulator
      - Horner accumulator
-   * - 0x340
-     - d = (m_p − m_q)·R mod p
-     - 
    * - 0x380
-     - R·2^t mod p for the R² chain, later m_p·R mod p reduced
+     - R·2^t mod p for the R² chain, later qinv·m_p mod p reduced
      - R·2^t mod q for the R² chain
    * - 0x3c0
-     - R² mod p before the final subtraction, later m_q·R mod p reduced
+     - R² mod p before the final subtraction, later qinv·m_q mod p reduced
      - R² mod q before the final subtraction
    * - 0x420
      - n' of p
@@ -592,7 +589,7 @@ overwritten, so a retry can start again from the store.
      - n' of N
      - 
    * - 0x440
-     - m_p·R mod p from the p chain
+     - qinv·m_p mod p from the p chain
      - m_q before the final subtraction
    * - 0x480
      - p (L_p words)
@@ -1014,14 +1011,15 @@ of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
    RADD keeps the sum below 2h.
 5. The two exponent chains at once. Each is step 4 and 5 of MODEXP on its own
    bank, except that T1 is already in the table, so the table starts with
-   T0 = M(R², 1). The p chain ends with M(T0, acc) into 0x440, which keeps
-   m_p·R mod p. The q chain ends with M(1, acc) into 0x440, which gives m_q.
-6. Garner: FINSUB of m_q. Horner steps of m_q over p give m_q·R mod p, with
-   FINSUB of m_p·R mod p beside the first chain, then FINSUB and MODSUB give
-   d = (m_p − m_q)·R mod p. A chain
-   M(qinv, d) = qinv·(m_p − m_q) mod p and FINSUB give h below p. A plain
-   product h·q on a chain of length L_b, and MODADD m_q + h·q mod N, give m.
-   MODADD is exact because h·q < N and m < N.
+   T0 = M(R², 1). The p chain ends with M(qinv, acc) into 0x440, which gives
+   qinv·m_p mod p. The q chain ends with M(1, acc) into 0x440, which gives m_q.
+6. Garner: FINSUB of m_q. Horner steps of m_q over p give m_q·R mod p, and
+   M(qinv, m_q·R mod p) gives qinv·m_q mod p. With K_g = 1 that product goes on
+   the Horner chain, otherwise it is a chain of its own. FINSUB of it and of
+   qinv·m_p mod p (beside the first Garner chain), then MODSUB, give
+   h = qinv·(m_p − m_q) mod p below p. A plain product h·q on a chain of length
+   L_b, and MODADD m_q + h·q mod N, give m. MODADD is exact because h·q < N and
+   m < N.
 7. Verification: without R2N, RDBL of N and the R² squarings lead the chain.
    Then steps 4 to 6 of MODEXP with w = 2, base m and exponent e, all in the N
    domain, the table in bank 0. FINSUB, and CMP with c. EQ releases m. A
@@ -1032,8 +1030,9 @@ plus m_h with that R² flag clear. Garner adds 2 K_g on p and one plain product
 of length L_b. Verification is P_v = 4 + 3(W_e − 1) + 1, plus m_N without R2N.
 The chains are at most C = K_p + K_q + K_g + 5 (fewer, because the halves share
 rounds and the first chain covers two chunks), plus one per R² of p or q that
-is computed. The ALU operations other than RDBL are A_n = 18 + (K_p − 1) +
-(K_q − 1) + (K_g − 1), plus one FINSUB per R² of p or q that is computed.
+is computed. The watchdog bound counts A_n = 18 + (K_p − 1) + (K_q − 1) +
+(K_g − 1) ALU operations other than RDBL, one more than the schedule runs, plus
+one FINSUB per R² of p or q that is computed, and takes C as given here.
 
 MULTIEXP
 --------

@@ -66,7 +66,7 @@ module ozp_exp_crt #(
     output wire  [ `OZP_BANK_AW:0] rsq_addr,
     output wire  [ `OZP_BANK_AW:0] base_addr,
     output wire  [ `OZP_BANK_AW:0] conv_addr,
-    output wire                    conv_keep,
+    output wire                    conv_base,
     output wire                    table_bank,
     output wire  [ `OZP_BANK_AW:0] exp_addr,
     output wire  [ `OZP_BANK_AW:0] prod_a0,
@@ -77,6 +77,7 @@ module ozp_exp_crt #(
     output wire  [ `OZP_BANK_AW:0] prod_d1,
     output wire                    prod_two,
     output wire                    prod_mid,
+    output wire [ `OZP_BANK_AW:0] prod_a_mid,
     output wire [ `OZP_BANK_AW:0] prod_d_mid,
     output wire                    prod_plain,
     // the q chains on the second engine
@@ -119,7 +120,6 @@ module ozp_exp_crt #(
   localparam C_FIN_G = 5'd14;
   localparam C_SUB = 5'd15;
   localparam C_MUL_H = 5'd16;
-  localparam C_FIN_H = 5'd17;
   localparam C_MUL_HQ = 5'd18;
   localparam C_ADD_M = 5'd19;
   localparam C_RDBL_N = 5'd20;
@@ -154,7 +154,6 @@ module ozp_exp_crt #(
   localparam [BW-1:0] W_SEED = 11'h380;
   localparam [BW-1:0] W_RAW = 11'h3c0;
   localparam [BW-1:0] W_CONV = 11'h440;
-  localparam [AW-1:0] D_VAL = {1'b0, 11'h340};
   localparam [AW-1:0] MPR_VAL = {1'b0, 11'h380};
   localparam [AW-1:0] MQR_VAL = {1'b0, 11'h3c0};
   localparam [AW-1:0] H_RAW = {1'b0, 11'h200};
@@ -198,7 +197,7 @@ module ozp_exp_crt #(
 
   // chain shape, registered one cycle ahead of the engine's go
   localparam SHAPE_W = 3 + 1 + `OZP_WIN_W + `OZP_LEN_W + 4 + `OZP_BITS_W + 2 * POS_W + 6 * AW +
-      2 + 8 * AW + 3;
+      2 + 9 * AW + 3;
   reg  [           2:0] kind_next;
   reg                   r2n_chain_next;
   reg  [`OZP_WIN_W-1:0] chain_window_next;
@@ -213,7 +212,7 @@ module ozp_exp_crt #(
   reg  [        AW-1:0] rsq_addr_next;
   reg  [        AW-1:0] base_addr_next;
   reg  [        AW-1:0] conv_addr_next;
-  reg                   conv_keep_next;
+  reg                   conv_base_next;
   reg                   table_bank_next;
   reg  [        AW-1:0] exp_addr_next;
   reg  [        AW-1:0] prod_a0_next;
@@ -224,6 +223,7 @@ module ozp_exp_crt #(
   reg  [        AW-1:0] prod_d1_next;
   reg                   prod_two_next;
   reg                   prod_mid_next;
+  reg  [        AW-1:0] prod_a_mid_next;
   reg  [        AW-1:0] prod_d_mid_next;
   reg                   prod_plain_next;
   reg  [   SHAPE_W-1:0] shape_reg;
@@ -368,17 +368,13 @@ module ozp_exp_crt #(
         alu_dst = MQ_VAL;
       end
       C_FIN_G: begin
-        alu_x   = {1'b0, W_ACC};
+        alu_x   = H_RAW;
         alu_dst = MQR_VAL;
       end
       C_SUB: begin
         alu_op  = `OZP_ALU_MODSUB;
         alu_x   = MPR_VAL;
         alu_y   = MQR_VAL;
-        alu_dst = D_VAL;
-      end
-      C_FIN_H: begin
-        alu_x   = H_RAW;
         alu_dst = H_VAL;
       end
       C_ADD_M: begin
@@ -430,7 +426,7 @@ module ozp_exp_crt #(
     rsq_addr_next     = h_rsq;
     base_addr_next    = M_VAL;
     conv_addr_next    = {1'b0, W_CONV};
-    conv_keep_next    = 1'b1;
+    conv_base_next    = 1'b1;
     table_bank_next   = 1'b0;
     exp_addr_next     = P_EXP;
     prod_a0_next      = {h_src[AW-1], h_src[BW-1:0] + offset_reg};
@@ -442,6 +438,7 @@ module ozp_exp_crt #(
     prod_two_next     = 1'b0;
     prod_plain_next   = 1'b0;
     prod_mid_next     = 1'b0;
+    prod_a_mid_next   = h_rsq;
     prod_d_mid_next   = {bank, W_X};
     case (step_reg)
       C_RSQ: begin
@@ -450,11 +447,16 @@ module ozp_exp_crt #(
       end
       C_HTOP: begin
         // With a second chunk the chain goes on with the first Horner step,
-        // M(R^2, PREV) into X and M(c_j, R^2) into Y.
+        // M(R^2, PREV) into X and M(c_j, R^2) into Y. A Garner reduction of
+        // one chunk goes on with M(qinv, PREV) = qinv m_q mod p instead.
         if (h_chunks != 7'd1) begin
           prod_mid_next = 1'b1;
           prod_two_next = 1'b1;
           prod_a1_next  = {h_src[AW-1], h_src[BW-1:0] + offset_reg - {4'd0, hlen}};
+        end else if (garner_reg) begin
+          prod_mid_next   = 1'b1;
+          prod_a_mid_next = QINV;
+          prod_d_mid_next = H_RAW;
         end
       end
       C_HSTEP: begin
@@ -469,11 +471,12 @@ module ozp_exp_crt #(
         mod_addr_next   = P_MOD;
         np_addr_next    = P_NP;
         rsq_addr_next   = {1'b0, `OZP_RG_RSQ};
+        base_addr_next  = QINV;
         table_bank_next = 1'b0;
       end
       C_MUL_H: begin
         prod_a0_next = QINV;
-        prod_b0_next = D_VAL;
+        prod_b0_next = {1'b0, W_ACC};
         prod_d0_next = H_RAW;
       end
       C_MUL_HQ: begin
@@ -500,7 +503,7 @@ module ozp_exp_crt #(
         seed_addr_next    = N_SEED;
         rsq_addr_next     = N_RSQ;
         conv_addr_next    = V_RAW;
-        conv_keep_next    = 1'b0;
+        conv_base_next    = 1'b0;
         exp_addr_next     = E_EXP;
       end
       default: begin
@@ -551,9 +554,9 @@ module ozp_exp_crt #(
   // The engines see the shape and the go one cycle after the step asks, so
   // the step decode and the Horner offset add stay out of the command path.
   assign {kind, r2n_chain, chain_window, len, squares, x_bits, top_index, top_pos, mod_addr,
-          np_addr, seed_addr, rsq_addr, base_addr, conv_addr, conv_keep, table_bank, exp_addr,
+          np_addr, seed_addr, rsq_addr, base_addr, conv_addr, conv_base, table_bank, exp_addr,
           prod_a0, prod_b0, prod_d0, prod_a1, prod_b1, prod_d1, prod_two, prod_plain, prod_mid,
-          prod_d_mid} = shape_reg;
+          prod_a_mid, prod_d_mid} = shape_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -575,7 +578,7 @@ module ozp_exp_crt #(
         rsq_addr_next,
         base_addr_next,
         conv_addr_next,
-        conv_keep_next,
+        conv_base_next,
         table_bank_next,
         exp_addr_next,
         prod_a0_next,
@@ -587,6 +590,7 @@ module ozp_exp_crt #(
         prod_two_next,
         prod_plain_next,
         prod_mid_next,
+        prod_a_mid_next,
         prod_d_mid_next
       };
       go_reg <= stop ? 2'b00 : go_next;
@@ -741,8 +745,14 @@ module ozp_exp_crt #(
             end else if (left_reg != 7'd1) begin
               step_reg <= C_HSTEP;
             end else begin
-              step_reg <= garner_reg ? C_FIN_G : C_EXP;
+              step_reg <= garner_reg ? C_MUL_H : C_EXP;
             end
+          end
+          C_MUL_H: begin
+            step_reg <= C_FIN_G;
+          end
+          C_SUB: begin
+            step_reg <= C_MUL_HQ;
           end
           C_HADD_Q: begin
             add_q_reg <= 1'b0;

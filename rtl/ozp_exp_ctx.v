@@ -310,7 +310,7 @@ module ozp_exp_ctx #(
   wire [AW-1:0] crt_rsq;
   wire [AW-1:0] crt_base;
   wire [AW-1:0] crt_conv;
-  wire crt_conv_keep;
+  wire crt_conv_base;
   wire crt_table_bank;
   wire [AW-1:0] crt_exp;
   wire [AW-1:0] crt_a0;
@@ -321,6 +321,7 @@ module ozp_exp_ctx #(
   wire [AW-1:0] crt_d1;
   wire crt_two;
   wire crt_mid;
+  wire [AW-1:0] crt_a_mid;
   wire [AW-1:0] crt_d_mid;
   wire crt_plain;
   wire [2:0] crt_q_kind;
@@ -586,7 +587,7 @@ module ozp_exp_ctx #(
       .rsq_addr     (crt_rsq),
       .base_addr    (crt_base),
       .conv_addr    (crt_conv),
-      .conv_keep    (crt_conv_keep),
+      .conv_base    (crt_conv_base),
       .table_bank   (crt_table_bank),
       .exp_addr     (crt_exp),
       .prod_a0      (crt_a0),
@@ -597,6 +598,7 @@ module ozp_exp_ctx #(
       .prod_d1      (crt_d1),
       .prod_two     (crt_two),
       .prod_mid     (crt_mid),
+      .prod_a_mid   (crt_a_mid),
       .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain),
       .q_kind       (crt_q_kind),
@@ -702,7 +704,7 @@ module ozp_exp_ctx #(
       .base_addr    (crt_reg ? crt_base : A_BASE_A[AW-1:0]),
       .base_b_addr  (A_BASE_B[AW-1:0]),
       .conv_addr    (crt_reg ? crt_conv : A_TMP1[AW-1:0]),
-      .conv_keep    (crt_reg & crt_conv_keep),
+      .conv_base    (crt_reg & crt_conv_base),
       .table_bank   (crt_reg ? crt_table_bank : 1'b1),
       .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
       .exp_b_addr   (A_EXP_Y[AW-1:0]),
@@ -714,6 +716,7 @@ module ozp_exp_ctx #(
       .prod_d1      (crt_d1),
       .prod_two     (crt_two & ~fold_reg),
       .prod_mid     (crt_reg & crt_mid),
+      .prod_a_mid   (crt_a_mid),
       .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain | fold_reg),
       .prod_a_one   (fold_reg & fold_a_one),
@@ -764,7 +767,7 @@ module ozp_exp_ctx #(
       .base_addr    ({1'b1, `OZP_RG_BASE}),
       .base_b_addr  ({1'b1, `OZP_RG_BASE}),
       .conv_addr    ({1'b1, 11'h440}),
-      .conv_keep    (1'b0),
+      .conv_base    (1'b0),
       .table_bank   (1'b1),
       .exp_addr     (A_DQ[AW-1:0]),
       .exp_b_addr   (A_DQ[AW-1:0]),
@@ -776,6 +779,7 @@ module ozp_exp_ctx #(
       .prod_d1      ({1'b1, 11'h280}),
       .prod_two     (crt_q_two),
       .prod_mid     (crt_q_mid),
+      .prod_a_mid   (A_R2Q[AW-1:0]),
       .prod_d_mid   ({1'b1, 11'h200}),
       .prod_plain   (1'b0),
       .prod_a_one   (1'b0),

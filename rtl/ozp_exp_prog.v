@@ -28,7 +28,7 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] base_addr,
     input wire [`OZP_BANK_AW:0] base_b_addr,
     input wire [`OZP_BANK_AW:0] conv_addr,
-    input wire                  conv_keep,   // conversion by T0, result stays times R
+    input wire                  conv_base,   // conversion by the value at base_addr, not by 1
     input wire                  table_bank,
     input wire [`OZP_BANK_AW:0] exp_addr,
     input wire [`OZP_BANK_AW:0] exp_b_addr,  // MULTIEXP Y
@@ -39,7 +39,8 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] prod_b1,
     input wire [`OZP_BANK_AW:0] prod_d1,
     input wire                  prod_two,
-    input wire                  prod_mid,    // M(R^2, PREV) after the first product
+    input wire                  prod_mid,    // a product with B = PREV after the first
+    input wire [`OZP_BANK_AW:0] prod_a_mid,
     input wire [`OZP_BANK_AW:0] prod_d_mid,
     input wire                  prod_plain,
     input wire                  prod_a_one,  // first product's A or B is the value 1
@@ -305,8 +306,8 @@ module ozp_exp_prog #(
       end
       CP_CONV: begin
         // from the B stage when X has a single window
-        a_src    = conv_keep ? `OZP_ASRC_STORE : `OZP_ASRC_ONE;
-        a_addr   = a_entry0;
+        a_src    = conv_base ? `OZP_ASRC_STORE : `OZP_ASRC_ONE;
+        a_addr   = a_base;
         dst_en   = 1'b1;
         dst_addr = a_conv;
         last     = 1'b1;
@@ -381,7 +382,7 @@ module ozp_exp_prog #(
       end
       CP_PM: begin
         a_src    = `OZP_ASRC_STORE;
-        a_addr   = a_rsq;
+        a_addr   = {CTX, prod_a_mid};
         dst_en   = 1'b1;
         dst_addr = {CTX, prod_d_mid};
         plain    = prod_plain;
