@@ -8,38 +8,38 @@ module ozp_exp_bound #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   start,
-    input  wire                   run,        // job runs a program
+    input  wire                   run,          // job runs a program
     input  wire                   modexp,
-    input  wire                   multi,      // MULTIEXP, window v
-    input  wire                   fold,       // every product its own chain and FOLD
+    input  wire                   multi,        // MULTIEXP, window v
+    input  wire                   fold,         // every product its own chain and FOLD
     input  wire                   crt,
     input  wire                   r2n,
     input  wire                   r2p,
     input  wire                   r2q,
     input  wire [ `OZP_WIN_W-1:0] window,
-    input  wire [`OZP_BITS_W-1:0] x_bits,     // X, or 64 P_WORDS for CRT
+    input  wire [`OZP_BITS_W-1:0] x_bits,       // X, or 64 P_WORDS for CRT
     input  wire [`OZP_BITS_W-1:0] e_bits,
-    input  wire [`OZP_BITS_W-1:0] y_bits,     // MULTIEXP Y
-    input  wire [ `OZP_LEN_W-1:0] words,      // s
+    input  wire [`OZP_BITS_W-1:0] y_bits,       // MULTIEXP Y
+    input  wire [ `OZP_LEN_W-1:0] words,        // s
     input  wire [ `OZP_LEN_W-1:0] p_words,
     input  wire [ `OZP_LEN_W-1:0] q_words,
-    input  wire [            3:0] squares_n,  // m = 6 + v of each modulus
+    input  wire [            3:0] squares_n,    // m = 6 + v of each modulus
     input  wire [            3:0] squares_p,
     input  wire [            3:0] squares_q,
-    input  wire [ `OZP_LEN_W-1:0] odd_n,      // t of each modulus
+    input  wire [ `OZP_LEN_W-1:0] odd_n,        // t of each modulus
     input  wire [ `OZP_LEN_W-1:0] odd_p,
     input  wire [ `OZP_LEN_W-1:0] odd_q,
     output wire                   done,
     output wire [    BOUND_W-1:0] bound,
-    output wire [      POS_W-1:0] top_index,  // W - 1 of X or dp
-    output wire [      POS_W-1:0] top_pos,    // (W - 1) w
+    output wire [      POS_W-1:0] top_index,    // W - 1 of X or dp
+    output wire [      POS_W-1:0] top_pos,      // (W - 1) w
     output wire [      POS_W-1:0] top_index_q,
     output wire [      POS_W-1:0] top_pos_q,
     output wire [      POS_W-1:0] top_index_e,
     output wire [      POS_W-1:0] top_pos_e,
-    output wire [            6:0] chunks_p,   // ceil(s / L_p)
-    output wire [            6:0] chunks_q,   // ceil(s / L_q)
-    output wire [            6:0] chunks_g    // ceil(s_q / L_p)
+    output wire [            6:0] chunks_p,     // ceil(s / L_p)
+    output wire [            6:0] chunks_q,     // ceil(s / L_q)
+    output wire [            6:0] chunks_g      // ceil(s_q / L_p)
 );
 
   localparam MPL_W = 16;
@@ -67,62 +67,62 @@ module ozp_exp_bound #(
   localparam STEP_PQ = 4'd14;
   localparam STEP_ALU = 4'd15;
 
-  reg  [            3:0] step_reg;
-  reg                    load_reg;
-  reg                    sum_reg;
-  reg  [    BOUND_W-1:0] mcand_reg;
-  reg  [      MPL_W-1:0] mplier_reg;
-  reg  [    BOUND_W-1:0] prod_reg;
-  reg  [      CNT_W-1:0] count_reg;
-  reg  [            7:0] rem_reg;  // signed remainder of a division
-  reg  [            6:0] quot_reg;
-  reg  [            6:0] chunks_p_reg;
-  reg  [            6:0] chunks_q_reg;
-  reg  [            6:0] chunks_g_reg;
-  reg  [      POS_W-1:0] ti_a_reg;
-  reg  [      POS_W-1:0] ti_b_reg;
-  reg  [      POS_W+2:0] tw_a_reg;
-  reg  [      POS_W+2:0] tw_b_reg;
-  reg  [           13:0] ll_n_reg;
-  reg  [           13:0] ll_p_reg;
-  reg  [           13:0] ll_q_reg;
-  reg  [           13:0] ll_b_reg;
-  reg  [    BOUND_W-1:0] total_reg;
-  reg                    done_reg;
+  reg  [           3:0] step_reg;
+  reg                   load_reg;
+  reg                   sum_reg;
+  reg  [   BOUND_W-1:0] mcand_reg;
+  reg  [     MPL_W-1:0] mplier_reg;
+  reg  [   BOUND_W-1:0] prod_reg;
+  reg  [     CNT_W-1:0] count_reg;
+  reg  [           7:0] rem_reg;  // signed remainder of a division
+  reg  [           6:0] quot_reg;
+  reg  [           6:0] chunks_p_reg;
+  reg  [           6:0] chunks_q_reg;
+  reg  [           6:0] chunks_g_reg;
+  reg  [     POS_W-1:0] ti_a_reg;
+  reg  [     POS_W-1:0] ti_b_reg;
+  reg  [     POS_W+2:0] tw_a_reg;
+  reg  [     POS_W+2:0] tw_b_reg;
+  reg  [          13:0] ll_n_reg;
+  reg  [          13:0] ll_p_reg;
+  reg  [          13:0] ll_q_reg;
+  reg  [          13:0] ll_b_reg;
+  reg  [   BOUND_W-1:0] total_reg;
+  reg                   done_reg;
 
   // job terms, registered once the counts they use have settled
-  reg  [           15:0] products_n_reg;
-  reg  [           15:0] products_p_reg;
-  reg  [           15:0] products_q_reg;
-  reg  [           15:0] alu_units_reg;
-  reg  [           15:0] chains_reg;
-  reg  [           11:0] io_words_reg;
-  reg  [    BOUND_W-1:0] closing_reg;
+  reg  [          15:0] products_n_reg;
+  reg  [          15:0] products_p_reg;
+  reg  [          15:0] products_q_reg;
+  reg  [          15:0] alu_units_reg;
+  reg  [          15:0] chains_reg;
+  reg  [          11:0] io_words_reg;
+  reg  [   BOUND_W-1:0] closing_reg;
 
-  reg  [    BOUND_W-1:0] op_mcand;
-  reg  [      MPL_W-1:0] op_mplier;
-  reg  [      CNT_W-1:0] op_count;
-  reg  [            7:0] div_num;
-  reg  [            7:0] div_den;
-  reg  [           14:0] recip;
-  wire                   div_step;
-  wire [    BOUND_W-1:0] prod_next;
-  wire [ `OZP_LEN_W-1:0] len_n;
-  wire [ `OZP_LEN_W-1:0] len_p;
-  wire [ `OZP_LEN_W-1:0] len_q;
-  wire [ `OZP_LEN_W-1:0] len_b;
-  wire [ `OZP_LEN_W-1:0] x_words;
-  wire [ `OZP_LEN_W-1:0] e_words;
-  wire [ `OZP_LEN_W-1:0] y_words;
-  wire [           15:0] table_size;
-  wire [           15:0] products_n;
-  wire [           15:0] products_p;
-  wire [           15:0] products_q;
-  wire [           15:0] alu_units;
-  wire [           15:0] chains;
-  wire [           11:0] io_words;
-  wire [      POS_W-1:0] ti_e;
-  wire [    BOUND_W-1:0] closing;
+  reg  [   BOUND_W-1:0] op_mcand;
+  reg  [     MPL_W-1:0] op_mplier;
+  reg  [     CNT_W-1:0] op_count;
+  reg  [           7:0] div_num;
+  reg  [           7:0] div_den;
+  reg  [          14:0] recip;
+  wire                  div_step;
+  wire [   BOUND_W-1:0] prod_next;
+  wire [`OZP_LEN_W-1:0] len_n;
+  wire [`OZP_LEN_W-1:0] len_p;
+  wire [`OZP_LEN_W-1:0] len_q;
+  wire [`OZP_LEN_W-1:0] len_b;
+  wire [`OZP_LEN_W-1:0] x_words;
+  wire [`OZP_LEN_W-1:0] e_words;
+  wire [`OZP_LEN_W-1:0] y_words;
+  wire [          15:0] table_size;
+  wire [          15:0] products_n;
+  wire [          15:0] products_p;
+  wire [          15:0] products_q;
+  wire [          15:0] alu_units;
+  wire [          15:0] chains;
+  wire [          11:0] io_words;
+  wire [     POS_W-1:0] ti_e;
+  wire [   BOUND_W-1:0] closing;
 
   // JOB TERMS
   assign len_n = words + 1'b1;
@@ -290,8 +290,7 @@ module ozp_exp_bound #(
   end
 
   assign prod_next = prod_reg + (mplier_reg[0] ? mcand_reg : {BOUND_W{1'b0}});
-  assign div_step = (step_reg == STEP_DIV_P) | (step_reg == STEP_DIV_Q) |
-      (step_reg == STEP_DIV_G);
+  assign div_step  = (step_reg == STEP_DIV_P) | (step_reg == STEP_DIV_Q) | (step_reg == STEP_DIV_G);
 
   // SHIFT AND ADD, SUBTRACT AND COUNT
   always @(posedge clk) begin
@@ -327,8 +326,8 @@ module ozp_exp_bound #(
         total_reg <= {BOUND_W{1'b0}};
       end else if (sum_reg) begin
         total_reg <= total_reg + closing_reg;
-        sum_reg <= 1'b0;
-        done_reg <= 1'b1;
+        sum_reg   <= 1'b0;
+        done_reg  <= 1'b1;
       end else if (div_step) begin
         if (load_reg) begin
           rem_reg  <= div_num;
@@ -375,7 +374,7 @@ module ozp_exp_bound #(
                 sum_reg   <= 1'b1;
                 step_reg  <= STEP_IDLE;
               end
-              default: total_reg <= total_reg + prod_next;
+              default:   total_reg <= total_reg + prod_next;
             endcase
           end
         end

@@ -41,10 +41,10 @@ module ozp_exp_crt #(
     output reg  [ `OZP_ALU_OP_W-1:0] alu_op,
     output reg  [    `OZP_LEN_W-1:0] alu_len,
     output reg  [`OZP_ALU_ARG_W-1:0] alu_arg,
-    output reg  [  `OZP_BANK_AW:0]   alu_x,
-    output reg  [  `OZP_BANK_AW:0]   alu_y,
-    output reg  [  `OZP_BANK_AW:0]   alu_m,
-    output reg  [  `OZP_BANK_AW:0]   alu_dst,
+    output reg  [    `OZP_BANK_AW:0] alu_x,
+    output reg  [    `OZP_BANK_AW:0] alu_y,
+    output reg  [    `OZP_BANK_AW:0] alu_m,
+    output reg  [    `OZP_BANK_AW:0] alu_dst,
     input  wire                      alu_taken,
     input  wire                      alu_rsp,
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
@@ -52,34 +52,34 @@ module ozp_exp_crt #(
     // CHAIN ENGINES
     output wire [            1:0] eng_go,
     input  wire [            1:0] eng_busy,
-    output wire  [            2:0] kind,
-    output wire                    r2n_chain,
-    output wire  [ `OZP_WIN_W-1:0] chain_window,
-    output wire  [ `OZP_LEN_W-1:0] len,
-    output wire  [            3:0] squares,
-    output wire  [`OZP_BITS_W-1:0] x_bits,
-    output wire  [      POS_W-1:0] top_index,
-    output wire  [      POS_W-1:0] top_pos,
-    output wire  [ `OZP_BANK_AW:0] mod_addr,
-    output wire  [ `OZP_BANK_AW:0] np_addr,
-    output wire  [ `OZP_BANK_AW:0] seed_addr,
-    output wire  [ `OZP_BANK_AW:0] rsq_addr,
-    output wire  [ `OZP_BANK_AW:0] base_addr,
-    output wire  [ `OZP_BANK_AW:0] conv_addr,
-    output wire                    conv_base,
-    output wire                    table_bank,
-    output wire  [ `OZP_BANK_AW:0] exp_addr,
-    output wire  [ `OZP_BANK_AW:0] prod_a0,
-    output wire  [ `OZP_BANK_AW:0] prod_b0,
-    output wire  [ `OZP_BANK_AW:0] prod_d0,
-    output wire  [ `OZP_BANK_AW:0] prod_a1,
-    output wire  [ `OZP_BANK_AW:0] prod_b1,
-    output wire  [ `OZP_BANK_AW:0] prod_d1,
-    output wire                    prod_two,
-    output wire                    prod_mid,
+    output wire [            2:0] kind,
+    output wire                   r2n_chain,
+    output wire [ `OZP_WIN_W-1:0] chain_window,
+    output wire [ `OZP_LEN_W-1:0] len,
+    output wire [            3:0] squares,
+    output wire [`OZP_BITS_W-1:0] x_bits,
+    output wire [      POS_W-1:0] top_index,
+    output wire [      POS_W-1:0] top_pos,
+    output wire [ `OZP_BANK_AW:0] mod_addr,
+    output wire [ `OZP_BANK_AW:0] np_addr,
+    output wire [ `OZP_BANK_AW:0] seed_addr,
+    output wire [ `OZP_BANK_AW:0] rsq_addr,
+    output wire [ `OZP_BANK_AW:0] base_addr,
+    output wire [ `OZP_BANK_AW:0] conv_addr,
+    output wire                   conv_base,
+    output wire                   table_bank,
+    output wire [ `OZP_BANK_AW:0] exp_addr,
+    output wire [ `OZP_BANK_AW:0] prod_a0,
+    output wire [ `OZP_BANK_AW:0] prod_b0,
+    output wire [ `OZP_BANK_AW:0] prod_d0,
+    output wire [ `OZP_BANK_AW:0] prod_a1,
+    output wire [ `OZP_BANK_AW:0] prod_b1,
+    output wire [ `OZP_BANK_AW:0] prod_d1,
+    output wire                   prod_two,
+    output wire                   prod_mid,
     output wire [ `OZP_BANK_AW:0] prod_a_mid,
     output wire [ `OZP_BANK_AW:0] prod_d_mid,
-    output wire                    prod_plain,
+    output wire                   prod_plain,
     // the q chains on the second engine
     output wire [            2:0] q_kind,
     output wire [ `OZP_BANK_AW:0] q_prod_a0,
@@ -162,71 +162,70 @@ module ozp_exp_crt #(
   localparam [AW-1:0] V_RAW = {1'b1, 11'h180};
   localparam [AW-1:0] V_VAL = {1'b1, 11'h200};
 
-  reg  [           4:0] step_reg;
-  reg                   phase_reg;
-  reg                   half_reg;  // 0 p, 1 q
-  reg                   garner_reg;  // Horner steps of m_q over p
-  reg  [        BW-1:0] offset_reg;  // chunk offset
-  reg  [           6:0] left_reg;  // chunks still to add
-  reg  [        BW-1:0] offset_q_reg;  // q half, beside the p half
-  reg  [           6:0] left_q_reg;
-  reg                   run_p_reg;  // half takes part in the next Horner chain
-  reg                   run_q_reg;
-  reg                   add_q_reg;  // q has X and Y to add after p
-  reg                   equal_reg;
-  reg                   done_reg;
+  reg [4:0] step_reg;
+  reg phase_reg;
+  reg half_reg;  // 0 p, 1 q
+  reg garner_reg;  // Horner steps of m_q over p
+  reg [BW-1:0] offset_reg;  // chunk offset
+  reg [6:0] left_reg;  // chunks still to add
+  reg [BW-1:0] offset_q_reg;  // q half, beside the p half
+  reg [6:0] left_q_reg;
+  reg run_p_reg;  // half takes part in the next Horner chain
+  reg run_q_reg;
+  reg add_q_reg;  // q has X and Y to add after p
+  reg equal_reg;
+  reg done_reg;
 
   // ALU operations run under the chains: n' of q and of N, FINSUB of m_p R
-  reg                   np_q_wait_reg;
-  reg                   np_n_wait_reg;
-  reg                   fin_p_wait_reg;
-  reg                   side_busy_reg;
-  reg  [           4:0] side_step_reg;
-  reg  [           4:0] side_step;
-  reg  [           4:0] alu_sel;
-  wire                  side_req;
-  wire                  side_room;
-  wire                  hold;
-  wire                  main_alu_req;
-  wire                  np_q_ready;
-  wire                  np_n_ready;
-  wire                  fin_p_ready;
-  wire                  needs_np_q;
-  wire                  unused_flags = ^{alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1],
-                                         alu_rsp_flags[`OZP_AF_EQ-1:0]};
+  reg np_q_wait_reg;
+  reg np_n_wait_reg;
+  reg fin_p_wait_reg;
+  reg side_busy_reg;
+  reg [4:0] side_step_reg;
+  reg [4:0] side_step;
+  reg [4:0] alu_sel;
+  wire side_req;
+  wire side_room;
+  wire hold;
+  wire main_alu_req;
+  wire np_q_ready;
+  wire np_n_ready;
+  wire fin_p_ready;
+  wire needs_np_q;
+  wire unused_flags = ^{alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1], alu_rsp_flags[`OZP_AF_EQ-1:0]};
 
   // chain shape, registered one cycle ahead of the engine's go
   localparam SHAPE_W = 3 + 1 + `OZP_WIN_W + `OZP_LEN_W + 4 + `OZP_BITS_W + 2 * POS_W + 6 * AW +
       2 + 9 * AW + 3;
-  reg  [           2:0] kind_next;
+  reg [            2:0] kind_next;
   reg                   r2n_chain_next;
-  reg  [`OZP_WIN_W-1:0] chain_window_next;
-  reg  [`OZP_LEN_W-1:0] len_next;
-  reg  [           3:0] squares_next;
-  reg  [`OZP_BITS_W-1:0] x_bits_next;
-  reg  [     POS_W-1:0] top_index_next;
-  reg  [     POS_W-1:0] top_pos_next;
-  reg  [        AW-1:0] mod_addr_next;
-  reg  [        AW-1:0] np_addr_next;
-  reg  [        AW-1:0] seed_addr_next;
-  reg  [        AW-1:0] rsq_addr_next;
-  reg  [        AW-1:0] base_addr_next;
-  reg  [        AW-1:0] conv_addr_next;
+  reg [ `OZP_WIN_W-1:0] chain_window_next;
+  reg [ `OZP_LEN_W-1:0] len_next;
+  reg [            3:0] squares_next;
+  reg [`OZP_BITS_W-1:0] x_bits_next;
+  reg [      POS_W-1:0] top_index_next;
+  reg [      POS_W-1:0] top_pos_next;
+  reg [         AW-1:0] mod_addr_next;
+  reg [         AW-1:0] np_addr_next;
+  reg [         AW-1:0] seed_addr_next;
+  reg [         AW-1:0] rsq_addr_next;
+  reg [         AW-1:0] base_addr_next;
+  reg [         AW-1:0] conv_addr_next;
   reg                   conv_base_next;
   reg                   table_bank_next;
-  reg  [        AW-1:0] exp_addr_next;
-  reg  [        AW-1:0] prod_a0_next;
-  reg  [        AW-1:0] prod_b0_next;
-  reg  [        AW-1:0] prod_d0_next;
-  reg  [        AW-1:0] prod_a1_next;
-  reg  [        AW-1:0] prod_b1_next;
-  reg  [        AW-1:0] prod_d1_next;
+  reg [         AW-1:0] exp_addr_next;
+  reg [         AW-1:0] prod_a0_next;
+  reg [         AW-1:0] prod_b0_next;
+  reg [         AW-1:0] prod_d0_next;
+  reg [         AW-1:0] prod_a1_next;
+  reg [         AW-1:0] prod_b1_next;
+  reg [         AW-1:0] prod_d1_next;
   reg                   prod_two_next;
   reg                   prod_mid_next;
-  reg  [        AW-1:0] prod_a_mid_next;
-  reg  [        AW-1:0] prod_d_mid_next;
+  reg [         AW-1:0] prod_a_mid_next;
+  reg [         AW-1:0] prod_d_mid_next;
   reg                   prod_plain_next;
-  reg  [   SHAPE_W-1:0] shape_reg;
+  reg [    SHAPE_W-1:0] shape_reg;
   localparam Q_SHAPE_W = 3 + 4 * AW + 2;
   reg  [           2:0] q_kind_next;
   reg  [        AW-1:0] q_prod_a0_next;
@@ -637,19 +636,19 @@ module ozp_exp_crt #(
   // PROGRAM
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_reg   <= C_IDLE;
-      phase_reg  <= PH_ISSUE;
-      half_reg   <= 1'b0;
+      step_reg <= C_IDLE;
+      phase_reg <= PH_ISSUE;
+      half_reg <= 1'b0;
       garner_reg <= 1'b0;
       offset_reg <= {BW{1'b0}};
-      left_reg   <= 7'd0;
+      left_reg <= 7'd0;
       offset_q_reg <= {BW{1'b0}};
       left_q_reg <= 7'd0;
-      run_p_reg  <= 1'b0;
-      run_q_reg  <= 1'b0;
-      add_q_reg  <= 1'b0;
-      equal_reg  <= 1'b0;
-      done_reg   <= 1'b0;
+      run_p_reg <= 1'b0;
+      run_q_reg <= 1'b0;
+      add_q_reg <= 1'b0;
+      equal_reg <= 1'b0;
+      done_reg <= 1'b0;
     end else if (stop) begin
       step_reg  <= C_IDLE;
       phase_reg <= PH_ISSUE;
@@ -791,8 +790,7 @@ module ozp_exp_crt #(
         half_reg <= 1'b1;
         step_reg <= half_reg ? C_HINIT : C_RDBL;
       end
-      if ((step_reg == C_RFIN) && half_reg &&
-          (skip || ((phase_reg == PH_WAIT) && alu_rsp))) begin
+      if ((step_reg == C_RFIN) && half_reg && (skip || ((phase_reg == PH_WAIT) && alu_rsp))) begin
         offset_reg   <= {BW{1'b0}};
         left_reg     <= 7'd1;
         offset_q_reg <= {BW{1'b0}};

@@ -59,24 +59,24 @@ module ozp_exp_ctx #(
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
 
     // ARRAY SLOTS, ONE PER CHAIN ENGINE
-    output wire [                1:0] slot_req,
-    input  wire [                1:0] slot_grant,
-    input  wire                       slot_grant_id,
-    input  wire [  `OZP_NUM_SLOT-1:0] slot_idle,
-    output wire [                1:0] cmd_req,
+    output wire [              1:0] slot_req,
+    input  wire [              1:0] slot_grant,
+    input  wire                     slot_grant_id,
+    input  wire [`OZP_NUM_SLOT-1:0] slot_idle,
+    output wire [              1:0] cmd_req,
     output wire [2*`OZP_ACMD_W-1:0] cmd_data,
-    input  wire [                1:0] cmd_taken,
-    input  wire [                1:0] chain_done,
-    output wire [                1:0] flush_req,
-    input  wire [                1:0] flush_taken,
+    input  wire [              1:0] cmd_taken,
+    input  wire [              1:0] chain_done,
+    output wire [              1:0] flush_req,
+    input  wire [              1:0] flush_taken,
 
     // EXPONENT WINDOWS, ONE PER CHAIN ENGINE
-    output wire [                    1:0] win_req,
-    output wire [            2*POS_W-1:0] win_pos,
+    output wire [                   1:0] win_req,
+    output wire [           2*POS_W-1:0] win_pos,
     output wire [2*(`OZP_BANK_AW+1)-1:0] win_base,
-    input  wire [                    1:0] win_taken,
-    input  wire [                    1:0] win_rsp,
-    input  wire [       `OZP_MAX_WIN-1:0] win_bits,
+    input  wire [                   1:0] win_taken,
+    input  wire [                   1:0] win_rsp,
+    input  wire [      `OZP_MAX_WIN-1:0] win_bits,
 
     // FAULT MANAGER
     input  wire       fm_stop,
@@ -474,13 +474,13 @@ module ozp_exp_ctx #(
 
   // ALU REQUESTS
   always @(*) begin
-    alu_op     = `OZP_ALU_CHECK;
-    alu_len    = len_reg;
-    alu_arg    = {`OZP_ALU_ARG_W{1'b0}};
-    alu_x      = A_MOD;
-    alu_y      = A_MOD;
-    alu_m      = A_MOD;
-    alu_dst    = A_TMP0;
+    alu_op  = `OZP_ALU_CHECK;
+    alu_len = len_reg;
+    alu_arg = {`OZP_ALU_ARG_W{1'b0}};
+    alu_x   = A_MOD;
+    alu_y   = A_MOD;
+    alu_m   = A_MOD;
+    alu_dst = A_TMP0;
     if (state_reg == S_CRT) begin
       alu_op  = crt_alu_op;
       alu_len = crt_alu_len;
@@ -643,38 +643,38 @@ module ozp_exp_ctx #(
   ozp_exp_fold #(
       .POS_W(POS_W)
   ) u_fold (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .go         (state_reg == S_EVAL && fold_reg && eval_ok),
-      .stop       (fm_stop),
-      .done       (fold_done),
-      .modmul     (~modexp_reg & ~multi_reg),
-      .multi      (multi_reg),
-      .window     (window_reg),
-      .len        (len_reg),
-      .table_bank (1'b1),
-      .top_index  (top_index),
-      .top_pos    (top_pos),
-      .alu_req    (fold_alu_req),
-      .alu_op     (fold_alu_op),
-      .alu_len    (fold_alu_len),
-      .alu_arg    (fold_alu_arg),
-      .alu_x      (fold_alu_x),
-      .alu_y      (fold_alu_y),
-      .alu_m      (fold_alu_m),
-      .alu_dst    (fold_alu_dst),
-      .alu_taken  (alu_taken),
-      .alu_rsp    (alu_rsp),
-      .eng_go     (fold_eng_go),
-      .eng_busy   (eng_busy[0]),
-      .kind       (fold_kind),
-      .win_index  (fold_win_index),
-      .win_pos    (fold_win_pos),
-      .prod_a0    (fold_a0),
-      .prod_b0    (fold_b0),
-      .prod_d0    (fold_d0),
-      .prod_a_one (fold_a_one),
-      .prod_b_one (fold_b_one)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .go        (state_reg == S_EVAL && fold_reg && eval_ok),
+      .stop      (fm_stop),
+      .done      (fold_done),
+      .modmul    (~modexp_reg & ~multi_reg),
+      .multi     (multi_reg),
+      .window    (window_reg),
+      .len       (len_reg),
+      .table_bank(1'b1),
+      .top_index (top_index),
+      .top_pos   (top_pos),
+      .alu_req   (fold_alu_req),
+      .alu_op    (fold_alu_op),
+      .alu_len   (fold_alu_len),
+      .alu_arg   (fold_alu_arg),
+      .alu_x     (fold_alu_x),
+      .alu_y     (fold_alu_y),
+      .alu_m     (fold_alu_m),
+      .alu_dst   (fold_alu_dst),
+      .alu_taken (alu_taken),
+      .alu_rsp   (alu_rsp),
+      .eng_go    (fold_eng_go),
+      .eng_busy  (eng_busy[0]),
+      .kind      (fold_kind),
+      .win_index (fold_win_index),
+      .win_pos   (fold_win_pos),
+      .prod_a0   (fold_a0),
+      .prod_b0   (fold_b0),
+      .prod_d0   (fold_d0),
+      .prod_a_one(fold_a_one),
+      .prod_b_one(fold_b_one)
   );
 
   ozp_exp_engine #(
@@ -1112,35 +1112,35 @@ module ozp_exp_ctx #(
   // JOB PARAMETERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg       <= 1'b0;
-      modexp_reg    <= 1'b0;
-      crt_reg       <= 1'b0;
-      r2n_reg       <= 1'b0;
-      r2p_reg       <= 1'b0;
-      r2q_reg       <= 1'b0;
-      window_reg    <= 3'd1;
-      words_reg     <= {LW{1'b0}};
-      len_reg       <= {LW{1'b0}};
-      p_len_reg     <= 7'd2;
-      q_len_reg     <= 7'd2;
-      x_len_reg     <= {`OZP_BITS_W{1'b0}};
+      run_reg        <= 1'b0;
+      modexp_reg     <= 1'b0;
+      crt_reg        <= 1'b0;
+      r2n_reg        <= 1'b0;
+      r2p_reg        <= 1'b0;
+      r2q_reg        <= 1'b0;
+      window_reg     <= 3'd1;
+      words_reg      <= {LW{1'b0}};
+      len_reg        <= {LW{1'b0}};
+      p_len_reg      <= 7'd2;
+      q_len_reg      <= 7'd2;
+      x_len_reg      <= {`OZP_BITS_W{1'b0}};
       x_exp_bits_reg <= 13'd1;
-      y_len_reg     <= 13'd1;
-      y_words_reg   <= 7'd1;
-      y_bytes_reg   <= 10'd1;
-      multi_reg     <= 1'b0;
-      fold_reg      <= 1'b0;
-      x_words_reg   <= {LW{1'b0}};
-      x_bytes_reg   <= 10'd0;
-      e_len_reg     <= 13'd1;
-      e_words_reg   <= 7'd1;
-      e_bytes_reg   <= 10'd1;
-      squares_reg   <= 4'd0;
-      odd_part_reg  <= {LW{1'b0}};
-      p_squares_reg <= 4'd0;
-      p_odd_reg     <= {LW{1'b0}};
-      q_squares_reg <= 4'd0;
-      q_odd_reg     <= {LW{1'b0}};
+      y_len_reg      <= 13'd1;
+      y_words_reg    <= 7'd1;
+      y_bytes_reg    <= 10'd1;
+      multi_reg      <= 1'b0;
+      fold_reg       <= 1'b0;
+      x_words_reg    <= {LW{1'b0}};
+      x_bytes_reg    <= 10'd0;
+      e_len_reg      <= 13'd1;
+      e_words_reg    <= 7'd1;
+      e_bytes_reg    <= 10'd1;
+      squares_reg    <= 4'd0;
+      odd_part_reg   <= {LW{1'b0}};
+      p_squares_reg  <= 4'd0;
+      p_odd_reg      <= {LW{1'b0}};
+      q_squares_reg  <= 4'd0;
+      q_odd_reg      <= {LW{1'b0}};
     end else if (state_reg == S_DECODE) begin
       // sizes are clamped so that a rejected job still gives a small bound
       run_reg <= run_check;
@@ -1163,7 +1163,7 @@ module ozp_exp_ctx #(
         window_reg <= window_field_reg[`OZP_WIN_W-1:0];
       end
       words_reg <= run_check ? n_words_reg[LW-1:0] : 7'd1;
-      len_reg <= run_check ? len_n_field : 7'd2;
+      len_reg   <= run_check ? len_n_field : 7'd2;
       p_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_p_field : 7'd2;
       q_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_q_field : 7'd2;
       if (run_check && (opcode_reg == `OZP_OP_CRT)) begin
@@ -1185,8 +1185,7 @@ module ozp_exp_ctx #(
       fold_reg <= run_check && flags_reg[`OZP_FLAG_FOLD];
       x_words_reg <= x_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (x_bits_reg[5:0] != 6'd0)};
       x_bytes_reg <= x_bits_reg[12:3] + {9'd0, (x_bits_reg[2:0] != 3'd0)};
-      e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ?
-          e_bits_reg[`OZP_BITS_W-1:0] : 13'd1;
+      e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? e_bits_reg[`OZP_BITS_W-1:0] : 13'd1;
       e_words_reg <= e_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (e_bits_reg[5:0] != 6'd0)};
       e_bytes_reg <= e_bits_reg[12:3] + {9'd0, (e_bits_reg[2:0] != 3'd0)};
       squares_reg <= 4'd6 + {1'b0, trailing_n};

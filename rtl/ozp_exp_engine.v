@@ -66,7 +66,7 @@ module ozp_exp_engine #(
     // EXPONENT WINDOWS
     output wire                    win_req,
     output wire [       POS_W-1:0] win_pos,
-    output wire [ `OZP_BANK_AW:0]  win_base,
+    output wire [  `OZP_BANK_AW:0] win_base,
     input  wire                    win_taken,
     input  wire                    win_rsp,
     input  wire [`OZP_MAX_WIN-1:0] win_bits
@@ -86,9 +86,9 @@ module ozp_exp_engine #(
   wire       program_end;
   wire       win_busy;
 
-  assign slot_req  = (state_reg == E_SLOT) & ~stop;
+  assign slot_req = (state_reg == E_SLOT) & ~stop;
   assign slot_wait = (state_reg == E_SLOT);
-  assign busy      = (state_reg != E_IDLE);
+  assign busy = (state_reg != E_IDLE);
   assign flush_req = stop & slot_own_reg;
   assign drained   = ~slot_own_reg & ~win_busy &
       (~flushed_reg | slot_clear_reg | slot_idle[slot_id_reg]);

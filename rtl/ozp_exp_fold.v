@@ -13,7 +13,7 @@ module ozp_exp_fold #(
     output wire                  done,
     input  wire                  modmul,
     input  wire                  multi,
-    input  wire [`OZP_WIN_W-1:0] window,       // w, or v for MULTIEXP
+    input  wire [`OZP_WIN_W-1:0] window,      // w, or v for MULTIEXP
     input  wire [`OZP_LEN_W-1:0] len,
     input  wire                  table_bank,
     input  wire [     POS_W-1:0] top_index,
@@ -73,23 +73,23 @@ module ozp_exp_fold #(
   localparam [AW-1:0] ACC = {1'b0, 11'h430};
   localparam [AW-1:0] PLAIN = {1'b0, `OZP_RG_TMP0};  // 2 L words
 
-  reg  [       2:0] step_reg;
-  reg  [       1:0] phase_reg;
-  reg  [       5:0] entry_reg;  // t
-  reg  [    AW-1:0] entry_addr_reg;  // place of T[t]
-  reg  [    AW-1:0] prev_addr_reg;  // place of T[t - 1]
-  reg  [ POS_W-1:0] left_reg;  // windows after the current one
-  reg  [ POS_W-1:0] pos_reg;
-  reg  [       2:0] square_left_reg;
-  reg               first_reg;
-  reg               done_reg;
+  reg  [      2:0] step_reg;
+  reg  [      1:0] phase_reg;
+  reg  [      5:0] entry_reg;  // t
+  reg  [   AW-1:0] entry_addr_reg;  // place of T[t]
+  reg  [   AW-1:0] prev_addr_reg;  // place of T[t - 1]
+  reg  [POS_W-1:0] left_reg;  // windows after the current one
+  reg  [POS_W-1:0] pos_reg;
+  reg  [      2:0] square_left_reg;
+  reg              first_reg;
+  reg              done_reg;
 
-  wire [       5:0] table_size;
-  wire [       3:0] row_size;  // 2^v, the B powers start each row
-  wire [       3:0] column;
-  wire [    BW-1:0] row_words;  // 2^v L
-  wire [    AW-1:0] entry1_addr;
-  wire              chain_phase;
+  wire [      5:0] table_size;
+  wire [      3:0] row_size;  // 2^v, the B powers start each row
+  wire [      3:0] column;
+  wire [   BW-1:0] row_words;  // 2^v L
+  wire [   AW-1:0] entry1_addr;
+  wire             chain_phase;
 
   assign table_size = multi ? (6'd1 << {window, 1'b0}) : (6'd1 << window);
   assign row_size = (window == 3'd2) ? 4'd4 : 4'd2;
@@ -212,8 +212,8 @@ module ozp_exp_fold #(
             phase_reg <= PH_CHAIN;
             case (step_reg)
               F_TABLE: begin
-                entry_reg     <= entry_reg + 1'b1;
-                prev_addr_reg <= entry_addr_reg;
+                entry_reg      <= entry_reg + 1'b1;
+                prev_addr_reg  <= entry_addr_reg;
                 entry_addr_reg <= entry_addr_reg + {5'd0, len};
                 if (entry_reg == table_size - 1'b1) begin
                   step_reg <= F_WINDOW;

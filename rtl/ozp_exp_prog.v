@@ -28,10 +28,10 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] base_addr,
     input wire [`OZP_BANK_AW:0] base_b_addr,
     input wire [`OZP_BANK_AW:0] conv_addr,
-    input wire                  conv_base,   // conversion by the value at base_addr, not by 1
+    input wire                  conv_base,    // conversion by the value at base_addr, not by 1
     input wire                  table_bank,
     input wire [`OZP_BANK_AW:0] exp_addr,
-    input wire [`OZP_BANK_AW:0] exp_b_addr,  // MULTIEXP Y
+    input wire [`OZP_BANK_AW:0] exp_b_addr,   // MULTIEXP Y
     input wire [`OZP_BANK_AW:0] prod_a0,
     input wire [`OZP_BANK_AW:0] prod_b0,
     input wire [`OZP_BANK_AW:0] prod_d0,
@@ -39,13 +39,13 @@ module ozp_exp_prog #(
     input wire [`OZP_BANK_AW:0] prod_b1,
     input wire [`OZP_BANK_AW:0] prod_d1,
     input wire                  prod_two,
-    input wire                  prod_mid,    // a product with B = PREV after the first
+    input wire                  prod_mid,     // a product with B = PREV after the first
     input wire [`OZP_BANK_AW:0] prod_a_mid,
     input wire [`OZP_BANK_AW:0] prod_d_mid,
     input wire                  prod_plain,
-    input wire                  prod_a_one,  // first product's A or B is the value 1
+    input wire                  prod_a_one,   // first product's A or B is the value 1
     input wire                  prod_b_one,
-    input wire                  joint,       // windows of X and Y together
+    input wire                  joint,        // windows of X and Y together
 
     // ARRAY COMMANDS
     output wire                   cmd_req,
@@ -118,56 +118,55 @@ module ozp_exp_prog #(
   wire [SW-1:0] a_conv = {CTX, conv_addr};
   wire [SW-1:0] a_entry0 = {CTX, table_bank, {BW{1'b0}}};
   wire [SW-1:0] a_entry1 = {CTX, table_bank, 4'd0, len};
-  wire          windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI) |
-      (kind == K_FOLDW);
-  wire          multi = joint;
+  wire windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI) | (kind == K_FOLDW);
+  wire multi = joint;
   wire [BW-1:0] len_1 = {4'd0, len};
   wire [BW-1:0] len_2 = {3'd0, len, 1'b0};
   wire [BW-1:0] len_4 = {2'd0, len, 2'b0};
   wire [BW-1:0] row_step = (window == 3'd2) ? len_4 : len_2;  // 2^v L
 
   // CHAIN PROGRAM STATE
-  reg  [             4:0] phase_reg;
-  reg  [             3:0] rsq_left_reg;
-  reg  [             4:0] entry_reg;
-  reg  [          BW-1:0] entry_word_reg;
-  reg  [  `OZP_WIN_W-1:0] square_left_reg;
-  reg  [          BW-1:0] row_word_reg;  // j 2^v L of the mixed row
-  reg  [             1:0] row_reg;
-  reg  [             1:0] column_reg;
-  reg  [       POS_W-1:0] mult_left_reg;
+  reg [4:0] phase_reg;
+  reg [3:0] rsq_left_reg;
+  reg [4:0] entry_reg;
+  reg [BW-1:0] entry_word_reg;
+  reg [`OZP_WIN_W-1:0] square_left_reg;
+  reg [BW-1:0] row_word_reg;  // j 2^v L of the mixed row
+  reg [1:0] row_reg;
+  reg [1:0] column_reg;
+  reg [POS_W-1:0] mult_left_reg;
 
   // WINDOW FETCH AND QUEUE STATE
-  reg  [             1:0] fetch_state_reg;
-  reg  [         POS_W:0] fetch_left_reg;
-  reg  [       POS_W-1:0] fetch_pos_reg;
-  reg                     fetch_y_reg;  // MULTIEXP: X window held, Y window next
-  reg  [             1:0] x_part_reg;
-  reg  [             1:0] queue_count_reg;
-  reg  [            BW:0] queue0_reg;  // {bank, word} of a table entry
-  reg  [            BW:0] queue1_reg;
+  reg [1:0] fetch_state_reg;
+  reg [POS_W:0] fetch_left_reg;
+  reg [POS_W-1:0] fetch_pos_reg;
+  reg fetch_y_reg;  // MULTIEXP: X window held, Y window next
+  reg [1:0] x_part_reg;
+  reg [1:0] queue_count_reg;
+  reg [BW:0] queue0_reg;  // {bank, word} of a table entry
+  reg [BW:0] queue1_reg;
 
-  reg  [`OZP_MAX_WIN-1:0] window_mask;
-  reg  [`OZP_MAX_WIN-1:0] window_value;
-  reg  [`OZP_MAX_WIN-1:0] masked_bits;
-  reg  [            BW:0] entry_addr;
-  reg  [             1:0] a_src;
-  reg  [             1:0] b_src;
-  reg  [          SW-1:0] a_addr;
-  reg  [          SW-1:0] b_addr;
-  reg  [          SW-1:0] dst_addr;
-  reg                     dst_en;
-  reg                     last;
-  reg                     plain;
-  reg  [             4:0] after_rsq;
-  reg  [             4:0] after_table;
-  reg                     fence;
-  reg                     needs_window;
-  wire                    cmd_fire;
-  wire                    queue_pop;
-  wire                    queue_push;
-  wire [   `OZP_BITS_W:0] fetch_room;
-  wire [          SW-1:0] head_addr;
+  reg [`OZP_MAX_WIN-1:0] window_mask;
+  reg [`OZP_MAX_WIN-1:0] window_value;
+  reg [`OZP_MAX_WIN-1:0] masked_bits;
+  reg [BW:0] entry_addr;
+  reg [1:0] a_src;
+  reg [1:0] b_src;
+  reg [SW-1:0] a_addr;
+  reg [SW-1:0] b_addr;
+  reg [SW-1:0] dst_addr;
+  reg dst_en;
+  reg last;
+  reg plain;
+  reg [4:0] after_rsq;
+  reg [4:0] after_table;
+  reg fence;
+  reg needs_window;
+  wire cmd_fire;
+  wire queue_pop;
+  wire queue_push;
+  wire [`OZP_BITS_W:0] fetch_room;
+  wire [SW-1:0] head_addr;
 
   // WINDOW FETCH
   // Bits at or above X_BITS are masked here, so the top window of a short
@@ -341,18 +340,18 @@ module ozp_exp_prog #(
         dst_addr = {CTX, table_bank, row_step};
       end
       CP_MA2, CP_MB2: begin
-        a_src    = `OZP_ASRC_STORE;
-        b_src    = `OZP_BSRC_STAGE;
-        a_addr   = (phase_reg == CP_MA2) ? a_entry1 : {CTX, table_bank, len_4};
-        b_addr   = a_addr;
-        dst_en   = 1'b1;
+        a_src = `OZP_ASRC_STORE;
+        b_src = `OZP_BSRC_STAGE;
+        a_addr = (phase_reg == CP_MA2) ? a_entry1 : {CTX, table_bank, len_4};
+        b_addr = a_addr;
+        dst_en = 1'b1;
         dst_addr = (phase_reg == CP_MA2) ? {CTX, table_bank, len_2} :
             {CTX, table_bank, len_4 + len_4};
-        fence    = 1'b1;
+        fence = 1'b1;
       end
       CP_MA3, CP_MB3: begin
-        a_src    = `OZP_ASRC_KEEP;
-        dst_en   = 1'b1;
+        a_src = `OZP_ASRC_KEEP;
+        dst_en = 1'b1;
         dst_addr = (phase_reg == CP_MA3) ? {CTX, table_bank, len_2 + len_1} :
             {CTX, table_bank, len_4 + len_4 + len_4};
       end
