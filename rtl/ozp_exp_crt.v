@@ -627,7 +627,7 @@ module ozp_exp_crt #(
 
       // m_p R is in the store once both exponent chains have ended
       if ((step_reg == C_EXP) && (phase_reg == PH_WAIT) && (eng_busy == 2'b00) &&
-          (go_reg == 2'b00) && !side_busy_reg && !(side_req && alu_taken)) begin
+          (go_reg == 2'b00) && !side_busy_reg) begin
         fin_p_wait_reg <= 1'b1;
       end
     end
@@ -686,8 +686,7 @@ module ozp_exp_crt #(
           phase_reg <= PH_WAIT;
         end
       end else if ((alu_step && alu_rsp) ||
-                   (chain_step && (eng_busy == 2'b00) && (go_reg == 2'b00) && !side_busy_reg &&
-                    !(side_req && alu_taken))) begin
+                   (chain_step && (eng_busy == 2'b00) && (go_reg == 2'b00) && !side_busy_reg)) begin
         phase_reg <= PH_ISSUE;
         step_reg  <= step_reg + 1'b1;
         case (step_reg)
