@@ -986,9 +986,10 @@ one of them waits in its issue phase until it is back, and the operation may
 then run in that wait. Each of these operations starts at a fixed point of the
 schedule, so the job's cycle count still depends on the sizes alone.
 
-For a half h (p or q) let s_h be its word count, L_h = s_h + 1, W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the
-number of L_h-word chunks of c. Let K_g = ceil(s_q / L_p), the number of chunks
-of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
+For a half h (p or q) let s_h be its word count, L_h = s_h + 1,
+W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the number of L_h-word chunks
+of c. Let K_g = ceil(s_q / L_p), the number of chunks of m_q,
+W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 
 1. Load p, q and qinv (L_p or L_q words), dp and dq (s_p and s_q words), N
    and c (L_N words), e (ceil(E_BITS / 64) words) and each R² whose flag is
@@ -998,8 +999,7 @@ of m_q, W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
    Then NPRIME of p. NPRIME of q and of N follow beside the chains.
 3. For p and then for q, with the half's R² flag clear: RDBL into 0x380 with
    arg 128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB
-   into RSQ. R² mod h must be below h for the Horner
-   products.
+   into RSQ. R² mod h must be below h for the Horner products.
 4. Horner steps for both halves at once, giving c·R mod h in table entry 1 of
    each. The first chain of a half is M(c_top, R²), and with more than one
    chunk it goes on with M(R², PREV) into X and M(c_j, R²) into Y for the next
@@ -1087,8 +1087,8 @@ loads are in flight, and arms the watchdog with it as soon as it is ready. The
 shift and add takes about 146 + K_p + K_q + K_g cycles from the decode (151 for
 RSA-2048 CRT). Jobs other than CRT take the chunk counts with L_p = L_q = 2, up
 to 211 cycles at s = 64. The checks do not start before the watchdog is armed,
-so every ALU operation and product of the job runs under it. A job that fails the
-descriptor checks loads nothing and arms the watchdog before it completes. A
+so every ALU operation and product of the job runs under it. A job that fails
+the descriptor checks loads nothing and arms the watchdog before it completes. A
 retry arms it again with the same bound before anything else. The bound counts
 every product as if each of its rows shared the array with a 65-word row of the
 other slot, serialised on one element:
