@@ -59,24 +59,24 @@ module ozp_exp_ctx #(
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
 
     // ARRAY SLOTS, ONE PER CHAIN ENGINE
-    output wire [                1:0] slot_req,
-    input  wire [                1:0] slot_grant,
-    input  wire                       slot_grant_id,
-    input  wire [  `OZP_NUM_SLOT-1:0] slot_idle,
-    output wire [                1:0] cmd_req,
+    output wire [              1:0] slot_req,
+    input  wire [              1:0] slot_grant,
+    input  wire                     slot_grant_id,
+    input  wire [`OZP_NUM_SLOT-1:0] slot_idle,
+    output wire [              1:0] cmd_req,
     output wire [2*`OZP_ACMD_W-1:0] cmd_data,
-    input  wire [                1:0] cmd_taken,
-    input  wire [                1:0] chain_done,
-    output wire [                1:0] flush_req,
-    input  wire [                1:0] flush_taken,
+    input  wire [              1:0] cmd_taken,
+    input  wire [              1:0] chain_done,
+    output wire [              1:0] flush_req,
+    input  wire [              1:0] flush_taken,
 
     // EXPONENT WINDOWS, ONE PER CHAIN ENGINE
-    output wire [                    1:0] win_req,
-    output wire [            2*POS_W-1:0] win_pos,
+    output wire [                   1:0] win_req,
+    output wire [           2*POS_W-1:0] win_pos,
     output wire [2*(`OZP_BANK_AW+1)-1:0] win_base,
-    input  wire [                    1:0] win_taken,
-    input  wire [                    1:0] win_rsp,
-    input  wire [       `OZP_MAX_WIN-1:0] win_bits,
+    input  wire [                   1:0] win_taken,
+    input  wire [                   1:0] win_rsp,
+    input  wire [      `OZP_MAX_WIN-1:0] win_bits,
 
     // FAULT MANAGER
     input  wire       fm_stop,
@@ -119,7 +119,6 @@ module ozp_exp_ctx #(
   // CHAIN KINDS
   localparam [2:0] K_MODEXP = 3'd0;
   localparam [2:0] K_MODMUL = 3'd1;
-  localparam [2:0] K_HALF = 3'd2;
   localparam [2:0] K_MULTI = 3'd5;
 
   // STORE ADDRESSES
@@ -199,7 +198,6 @@ module ozp_exp_ctx #(
   reg [LW-1:0] p_odd_reg;
   reg [3:0] q_squares_reg;
   reg [LW-1:0] q_odd_reg;
-  reg table_split_reg;  // MODEXP table of 32 entries of 65 words over both banks
 
   // outstanding work
   reg [3:0] ld_count_reg;
@@ -217,6 +215,8 @@ module ozp_exp_ctx #(
   reg base_bad_reg;
   reg fold_bad_reg;
   reg verify_fail_reg;
+  reg wd_early_reg;  // load started, watchdog not yet armed
+  reg bound_ready_reg;
 
   wire [7:0] check_status;
   wire run_check;
@@ -310,7 +310,7 @@ module ozp_exp_ctx #(
   wire [AW-1:0] crt_rsq;
   wire [AW-1:0] crt_base;
   wire [AW-1:0] crt_conv;
-  wire crt_conv_keep;
+  wire crt_conv_base;
   wire crt_table_bank;
   wire [AW-1:0] crt_exp;
   wire [AW-1:0] crt_a0;
@@ -320,7 +320,17 @@ module ozp_exp_ctx #(
   wire [AW-1:0] crt_b1;
   wire [AW-1:0] crt_d1;
   wire crt_two;
+  wire crt_mid;
+  wire [AW-1:0] crt_a_mid;
+  wire [AW-1:0] crt_d_mid;
   wire crt_plain;
+  wire [2:0] crt_q_kind;
+  wire [AW-1:0] crt_q_a0;
+  wire [AW-1:0] crt_q_b0;
+  wire [AW-1:0] crt_q_d0;
+  wire [AW-1:0] crt_q_a1;
+  wire crt_q_two;
+  wire crt_q_mid;
   wire [`OZP_BITS_W-1:0] crt_q_x_bits;
   wire [POS_W-1:0] crt_q_top_index;
   wire [POS_W-1:0] crt_q_top_pos;
@@ -464,13 +474,13 @@ module ozp_exp_ctx #(
 
   // ALU REQUESTS
   always @(*) begin
-    alu_op     = `OZP_ALU_CHECK;
-    alu_len    = len_reg;
-    alu_arg    = {`OZP_ALU_ARG_W{1'b0}};
-    alu_x      = A_MOD;
-    alu_y      = A_MOD;
-    alu_m      = A_MOD;
-    alu_dst    = A_TMP0;
+    alu_op  = `OZP_ALU_CHECK;
+    alu_len = len_reg;
+    alu_arg = {`OZP_ALU_ARG_W{1'b0}};
+    alu_x   = A_MOD;
+    alu_y   = A_MOD;
+    alu_m   = A_MOD;
+    alu_dst = A_TMP0;
     if (state_reg == S_CRT) begin
       alu_op  = crt_alu_op;
       alu_len = crt_alu_len;
@@ -577,7 +587,7 @@ module ozp_exp_ctx #(
       .rsq_addr     (crt_rsq),
       .base_addr    (crt_base),
       .conv_addr    (crt_conv),
-      .conv_keep    (crt_conv_keep),
+      .conv_base    (crt_conv_base),
       .table_bank   (crt_table_bank),
       .exp_addr     (crt_exp),
       .prod_a0      (crt_a0),
@@ -587,7 +597,17 @@ module ozp_exp_ctx #(
       .prod_b1      (crt_b1),
       .prod_d1      (crt_d1),
       .prod_two     (crt_two),
+      .prod_mid     (crt_mid),
+      .prod_a_mid   (crt_a_mid),
+      .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain),
+      .q_kind       (crt_q_kind),
+      .q_prod_a0    (crt_q_a0),
+      .q_prod_b0    (crt_q_b0),
+      .q_prod_d0    (crt_q_d0),
+      .q_prod_a1    (crt_q_a1),
+      .q_prod_two   (crt_q_two),
+      .q_prod_mid   (crt_q_mid),
       .q_x_bits     (crt_q_x_bits),
       .q_top_index  (crt_q_top_index),
       .q_top_pos    (crt_q_top_pos)
@@ -623,39 +643,38 @@ module ozp_exp_ctx #(
   ozp_exp_fold #(
       .POS_W(POS_W)
   ) u_fold (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .go         (state_reg == S_EVAL && fold_reg && eval_ok),
-      .stop       (fm_stop),
-      .done       (fold_done),
-      .modmul     (~modexp_reg & ~multi_reg),
-      .multi      (multi_reg),
-      .window     (window_reg),
-      .len        (len_reg),
-      .table_bank (~table_split_reg),
-      .table_split(table_split_reg),
-      .top_index  (top_index),
-      .top_pos    (top_pos),
-      .alu_req    (fold_alu_req),
-      .alu_op     (fold_alu_op),
-      .alu_len    (fold_alu_len),
-      .alu_arg    (fold_alu_arg),
-      .alu_x      (fold_alu_x),
-      .alu_y      (fold_alu_y),
-      .alu_m      (fold_alu_m),
-      .alu_dst    (fold_alu_dst),
-      .alu_taken  (alu_taken),
-      .alu_rsp    (alu_rsp),
-      .eng_go     (fold_eng_go),
-      .eng_busy   (eng_busy[0]),
-      .kind       (fold_kind),
-      .win_index  (fold_win_index),
-      .win_pos    (fold_win_pos),
-      .prod_a0    (fold_a0),
-      .prod_b0    (fold_b0),
-      .prod_d0    (fold_d0),
-      .prod_a_one (fold_a_one),
-      .prod_b_one (fold_b_one)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .go        (state_reg == S_EVAL && fold_reg && eval_ok),
+      .stop      (fm_stop),
+      .done      (fold_done),
+      .modmul    (~modexp_reg & ~multi_reg),
+      .multi     (multi_reg),
+      .window    (window_reg),
+      .len       (len_reg),
+      .table_bank(1'b1),
+      .top_index (top_index),
+      .top_pos   (top_pos),
+      .alu_req   (fold_alu_req),
+      .alu_op    (fold_alu_op),
+      .alu_len   (fold_alu_len),
+      .alu_arg   (fold_alu_arg),
+      .alu_x     (fold_alu_x),
+      .alu_y     (fold_alu_y),
+      .alu_m     (fold_alu_m),
+      .alu_dst   (fold_alu_dst),
+      .alu_taken (alu_taken),
+      .alu_rsp   (alu_rsp),
+      .eng_go    (fold_eng_go),
+      .eng_busy  (eng_busy[0]),
+      .kind      (fold_kind),
+      .win_index (fold_win_index),
+      .win_pos   (fold_win_pos),
+      .prod_a0   (fold_a0),
+      .prod_b0   (fold_b0),
+      .prod_d0   (fold_d0),
+      .prod_a_one(fold_a_one),
+      .prod_b_one(fold_b_one)
   );
 
   ozp_exp_engine #(
@@ -685,9 +704,8 @@ module ozp_exp_ctx #(
       .base_addr    (crt_reg ? crt_base : A_BASE_A[AW-1:0]),
       .base_b_addr  (A_BASE_B[AW-1:0]),
       .conv_addr    (crt_reg ? crt_conv : A_TMP1[AW-1:0]),
-      .conv_keep    (crt_reg & crt_conv_keep),
-      .table_bank   (crt_reg ? crt_table_bank : ~table_split_reg),
-      .table_split  (~crt_reg & table_split_reg),
+      .conv_base    (crt_reg & crt_conv_base),
+      .table_bank   (crt_reg ? crt_table_bank : 1'b1),
       .exp_addr     (crt_reg ? crt_exp : A_EXP[AW-1:0]),
       .exp_b_addr   (A_EXP_Y[AW-1:0]),
       .prod_a0      (fold_reg ? fold_a0 : crt_a0),
@@ -697,6 +715,9 @@ module ozp_exp_ctx #(
       .prod_b1      (crt_b1),
       .prod_d1      (crt_d1),
       .prod_two     (crt_two & ~fold_reg),
+      .prod_mid     (crt_reg & crt_mid),
+      .prod_a_mid   (crt_a_mid),
+      .prod_d_mid   (crt_d_mid),
       .prod_plain   (crt_plain | fold_reg),
       .prod_a_one   (fold_reg & fold_a_one),
       .prod_b_one   (fold_reg & fold_b_one),
@@ -730,7 +751,7 @@ module ozp_exp_ctx #(
       .busy         (eng_busy[1]),
       .slot_wait    (eng_slot_wait[1]),
       .drained      (eng_drained[1]),
-      .kind         (K_HALF),
+      .kind         (crt_q_kind),
       .r2n          (1'b1),
       .window       (window_reg),
       .len          (q_len_reg),
@@ -746,18 +767,20 @@ module ozp_exp_ctx #(
       .base_addr    ({1'b1, `OZP_RG_BASE}),
       .base_b_addr  ({1'b1, `OZP_RG_BASE}),
       .conv_addr    ({1'b1, 11'h440}),
-      .conv_keep    (1'b0),
+      .conv_base    (1'b0),
       .table_bank   (1'b1),
-      .table_split  (1'b0),
       .exp_addr     (A_DQ[AW-1:0]),
       .exp_b_addr   (A_DQ[AW-1:0]),
-      .prod_a0      (A_Q[AW-1:0]),
-      .prod_b0      (A_Q[AW-1:0]),
-      .prod_d0      (A_Q[AW-1:0]),
-      .prod_a1      (A_Q[AW-1:0]),
-      .prod_b1      (A_Q[AW-1:0]),
-      .prod_d1      (A_Q[AW-1:0]),
-      .prod_two     (1'b0),
+      .prod_a0      (crt_q_a0),
+      .prod_b0      (crt_q_b0),
+      .prod_d0      (crt_q_d0),
+      .prod_a1      (crt_q_a1),
+      .prod_b1      (A_R2Q[AW-1:0]),
+      .prod_d1      ({1'b1, 11'h280}),
+      .prod_two     (crt_q_two),
+      .prod_mid     (crt_q_mid),
+      .prod_a_mid   (A_R2Q[AW-1:0]),
+      .prod_d_mid   ({1'b1, 11'h200}),
       .prod_plain   (1'b0),
       .prod_a_one   (1'b0),
       .prod_b_one   (1'b0),
@@ -792,7 +815,7 @@ module ozp_exp_ctx #(
       (state_reg == S_FOLD);
   assign wd_count_en = running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) &
       ~alu_wait_reg & ~fm_stop;
-  assign wd_req = (state_reg == S_WDOG) & ~fm_stop;
+  assign wd_req = ((state_reg == S_WDOG) | (wd_early_reg & bound_ready_reg)) & ~fm_stop;
   assign wd_bound = bound_value;
   assign idle = (state_reg == S_IDLE);
   assign done_req = (state_reg == S_DONE);
@@ -825,7 +848,13 @@ module ozp_exp_ctx #(
           state_reg  <= S_PREP;
         end
         S_PREP: begin
-          state_reg <= S_BOUND;
+          // A job that runs loads its operands while the bound is worked out.
+          if (run_reg) begin
+            ld_index_reg <= 4'd0;
+            state_reg    <= S_LOAD;
+          end else begin
+            state_reg <= S_BOUND;
+          end
         end
         S_BOUND: begin
           if (bound_done) begin
@@ -852,7 +881,7 @@ module ozp_exp_ctx #(
           end
         end
         S_LOAD_WAIT: begin
-          if ((ld_count_reg == 4'd0) && !ld_taken) begin
+          if ((ld_count_reg == 4'd0) && !ld_taken && !wd_early_reg) begin
             alu_index_reg  <= 3'd0;
             n_size_bad_reg <= 1'b0;
             n_even_reg     <= 1'b0;
@@ -995,6 +1024,28 @@ module ozp_exp_ctx #(
     end
   end
 
+  // EARLY WATCHDOG START
+  // The first load goes out before the bound is ready. The watchdog is armed
+  // as soon as it is, and the checks wait for that, so every ALU operation and
+  // product of the job runs under it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wd_early_reg    <= 1'b0;
+      bound_ready_reg <= 1'b0;
+    end else begin
+      if (state_reg == S_PREP) begin
+        bound_ready_reg <= 1'b0;
+      end else if (bound_done) begin
+        bound_ready_reg <= 1'b1;
+      end
+      if ((state_reg == S_PREP) && run_reg) begin
+        wd_early_reg <= 1'b1;
+      end else if (wd_taken || fm_stop || (state_reg == S_IDLE)) begin
+        wd_early_reg <= 1'b0;
+      end
+    end
+  end
+
   // VERIFICATION MISMATCH
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1061,36 +1112,35 @@ module ozp_exp_ctx #(
   // JOB PARAMETERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg       <= 1'b0;
-      modexp_reg    <= 1'b0;
-      crt_reg       <= 1'b0;
-      r2n_reg       <= 1'b0;
-      r2p_reg       <= 1'b0;
-      r2q_reg       <= 1'b0;
-      window_reg    <= 3'd1;
-      words_reg     <= {LW{1'b0}};
-      len_reg       <= {LW{1'b0}};
-      p_len_reg     <= 7'd2;
-      q_len_reg     <= 7'd2;
-      x_len_reg     <= {`OZP_BITS_W{1'b0}};
+      run_reg        <= 1'b0;
+      modexp_reg     <= 1'b0;
+      crt_reg        <= 1'b0;
+      r2n_reg        <= 1'b0;
+      r2p_reg        <= 1'b0;
+      r2q_reg        <= 1'b0;
+      window_reg     <= 3'd1;
+      words_reg      <= {LW{1'b0}};
+      len_reg        <= {LW{1'b0}};
+      p_len_reg      <= 7'd2;
+      q_len_reg      <= 7'd2;
+      x_len_reg      <= {`OZP_BITS_W{1'b0}};
       x_exp_bits_reg <= 13'd1;
-      y_len_reg     <= 13'd1;
-      y_words_reg   <= 7'd1;
-      y_bytes_reg   <= 10'd1;
-      multi_reg     <= 1'b0;
-      fold_reg      <= 1'b0;
-      x_words_reg   <= {LW{1'b0}};
-      x_bytes_reg   <= 10'd0;
-      e_len_reg     <= 13'd1;
-      e_words_reg   <= 7'd1;
-      e_bytes_reg   <= 10'd1;
-      squares_reg   <= 4'd0;
-      odd_part_reg  <= {LW{1'b0}};
-      p_squares_reg <= 4'd0;
-      p_odd_reg     <= {LW{1'b0}};
-      q_squares_reg <= 4'd0;
-      q_odd_reg     <= {LW{1'b0}};
-      table_split_reg <= 1'b0;
+      y_len_reg      <= 13'd1;
+      y_words_reg    <= 7'd1;
+      y_bytes_reg    <= 10'd1;
+      multi_reg      <= 1'b0;
+      fold_reg       <= 1'b0;
+      x_words_reg    <= {LW{1'b0}};
+      x_bytes_reg    <= 10'd0;
+      e_len_reg      <= 13'd1;
+      e_words_reg    <= 7'd1;
+      e_bytes_reg    <= 10'd1;
+      squares_reg    <= 4'd0;
+      odd_part_reg   <= {LW{1'b0}};
+      p_squares_reg  <= 4'd0;
+      p_odd_reg      <= {LW{1'b0}};
+      q_squares_reg  <= 4'd0;
+      q_odd_reg      <= {LW{1'b0}};
     end else if (state_reg == S_DECODE) begin
       // sizes are clamped so that a rejected job still gives a small bound
       run_reg <= run_check;
@@ -1104,11 +1154,16 @@ module ozp_exp_ctx #(
       end else if ((opcode_reg == `OZP_OP_MULTIEXP) && (window_field_reg > 8'd2)) begin
         // v = min(w, 2) for the joint table
         window_reg <= 3'd2;
+      end else if ((opcode_reg == `OZP_OP_MODEXP) && (window_field_reg == 8'd5) &&
+                   (n_words_reg == 16'd64)) begin
+        // Every table read must touch the one table bank, and 32 entries of 65
+        // words do not fit a bank.
+        window_reg <= 3'd4;
       end else begin
         window_reg <= window_field_reg[`OZP_WIN_W-1:0];
       end
       words_reg <= run_check ? n_words_reg[LW-1:0] : 7'd1;
-      len_reg <= run_check ? len_n_field : 7'd2;
+      len_reg   <= run_check ? len_n_field : 7'd2;
       p_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_p_field : 7'd2;
       q_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? len_q_field : 7'd2;
       if (run_check && (opcode_reg == `OZP_OP_CRT)) begin
@@ -1130,8 +1185,7 @@ module ozp_exp_ctx #(
       fold_reg <= run_check && flags_reg[`OZP_FLAG_FOLD];
       x_words_reg <= x_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (x_bits_reg[5:0] != 6'd0)};
       x_bytes_reg <= x_bits_reg[12:3] + {9'd0, (x_bits_reg[2:0] != 3'd0)};
-      e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ?
-          e_bits_reg[`OZP_BITS_W-1:0] : 13'd1;
+      e_len_reg <= (run_check && (opcode_reg == `OZP_OP_CRT)) ? e_bits_reg[`OZP_BITS_W-1:0] : 13'd1;
       e_words_reg <= e_bits_reg[`OZP_BITS_W-1:6] + {6'd0, (e_bits_reg[5:0] != 6'd0)};
       e_bytes_reg <= e_bits_reg[12:3] + {9'd0, (e_bits_reg[2:0] != 3'd0)};
       squares_reg <= 4'd6 + {1'b0, trailing_n};
@@ -1140,10 +1194,6 @@ module ozp_exp_ctx #(
       p_odd_reg <= len_p_field >> trailing_p;
       q_squares_reg <= 4'd6 + {1'b0, trailing_q};
       q_odd_reg <= len_q_field >> trailing_q;
-      // Every table read of a job must touch the same bank whatever the window
-      // value, so the MODEXP table is kept whole in bank 1 when it fits.
-      table_split_reg <= (window_field_reg == 8'd5) && (n_words_reg == 16'd64) &&
-          (opcode_reg == `OZP_OP_MODEXP);
     end
   end
 

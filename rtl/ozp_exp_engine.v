@@ -32,9 +32,8 @@ module ozp_exp_engine #(
     input wire [ `OZP_BANK_AW:0] base_addr,
     input wire [ `OZP_BANK_AW:0] base_b_addr,
     input wire [ `OZP_BANK_AW:0] conv_addr,
-    input wire                   conv_keep,
+    input wire                   conv_base,
     input wire                   table_bank,
-    input wire                   table_split,
     input wire [ `OZP_BANK_AW:0] exp_addr,
     input wire [ `OZP_BANK_AW:0] exp_b_addr,
     input wire [ `OZP_BANK_AW:0] prod_a0,
@@ -44,6 +43,9 @@ module ozp_exp_engine #(
     input wire [ `OZP_BANK_AW:0] prod_b1,
     input wire [ `OZP_BANK_AW:0] prod_d1,
     input wire                   prod_two,
+    input wire                   prod_mid,
+    input wire [ `OZP_BANK_AW:0] prod_a_mid,
+    input wire [ `OZP_BANK_AW:0] prod_d_mid,
     input wire                   prod_plain,
     input wire                   prod_a_one,
     input wire                   prod_b_one,
@@ -64,7 +66,7 @@ module ozp_exp_engine #(
     // EXPONENT WINDOWS
     output wire                    win_req,
     output wire [       POS_W-1:0] win_pos,
-    output wire [ `OZP_BANK_AW:0]  win_base,
+    output wire [  `OZP_BANK_AW:0] win_base,
     input  wire                    win_taken,
     input  wire                    win_rsp,
     input  wire [`OZP_MAX_WIN-1:0] win_bits
@@ -84,9 +86,9 @@ module ozp_exp_engine #(
   wire       program_end;
   wire       win_busy;
 
-  assign slot_req  = (state_reg == E_SLOT) & ~stop;
+  assign slot_req = (state_reg == E_SLOT) & ~stop;
   assign slot_wait = (state_reg == E_SLOT);
-  assign busy      = (state_reg != E_IDLE);
+  assign busy = (state_reg != E_IDLE);
   assign flush_req = stop & slot_own_reg;
   assign drained   = ~slot_own_reg & ~win_busy &
       (~flushed_reg | slot_clear_reg | slot_idle[slot_id_reg]);
@@ -117,9 +119,8 @@ module ozp_exp_engine #(
       .base_addr  (base_addr),
       .base_b_addr(base_b_addr),
       .conv_addr  (conv_addr),
-      .conv_keep  (conv_keep),
+      .conv_base  (conv_base),
       .table_bank (table_bank),
-      .table_split(table_split),
       .exp_addr   (exp_addr),
       .exp_b_addr (exp_b_addr),
       .prod_a0    (prod_a0),
@@ -129,6 +130,9 @@ module ozp_exp_engine #(
       .prod_b1    (prod_b1),
       .prod_d1    (prod_d1),
       .prod_two   (prod_two),
+      .prod_mid   (prod_mid),
+      .prod_a_mid (prod_a_mid),
+      .prod_d_mid (prod_d_mid),
       .prod_plain (prod_plain),
       .prod_a_one (prod_a_one),
       .prod_b_one (prod_b_one),

@@ -13,10 +13,9 @@ module ozp_exp_fold #(
     output wire                  done,
     input  wire                  modmul,
     input  wire                  multi,
-    input  wire [`OZP_WIN_W-1:0] window,       // w, or v for MULTIEXP
+    input  wire [`OZP_WIN_W-1:0] window,      // w, or v for MULTIEXP
     input  wire [`OZP_LEN_W-1:0] len,
     input  wire                  table_bank,
-    input  wire                  table_split,
     input  wire [     POS_W-1:0] top_index,
     input  wire [     POS_W-1:0] top_pos,
 
@@ -74,29 +73,29 @@ module ozp_exp_fold #(
   localparam [AW-1:0] ACC = {1'b0, 11'h430};
   localparam [AW-1:0] PLAIN = {1'b0, `OZP_RG_TMP0};  // 2 L words
 
-  reg  [       2:0] step_reg;
-  reg  [       1:0] phase_reg;
-  reg  [       5:0] entry_reg;  // t
-  reg  [    AW-1:0] entry_addr_reg;  // place of T[t]
-  reg  [    AW-1:0] prev_addr_reg;  // place of T[t - 1]
-  reg  [ POS_W-1:0] left_reg;  // windows after the current one
-  reg  [ POS_W-1:0] pos_reg;
-  reg  [       2:0] square_left_reg;
-  reg               first_reg;
-  reg               done_reg;
+  reg  [      2:0] step_reg;
+  reg  [      1:0] phase_reg;
+  reg  [      5:0] entry_reg;  // t
+  reg  [   AW-1:0] entry_addr_reg;  // place of T[t]
+  reg  [   AW-1:0] prev_addr_reg;  // place of T[t - 1]
+  reg  [POS_W-1:0] left_reg;  // windows after the current one
+  reg  [POS_W-1:0] pos_reg;
+  reg  [      2:0] square_left_reg;
+  reg              first_reg;
+  reg              done_reg;
 
-  wire [       5:0] table_size;
-  wire [       3:0] row_size;  // 2^v, the B powers start each row
-  wire [       3:0] column;
-  wire [    BW-1:0] row_words;  // 2^v L
-  wire [    AW-1:0] entry1_addr;
-  wire              chain_phase;
+  wire [      5:0] table_size;
+  wire [      3:0] row_size;  // 2^v, the B powers start each row
+  wire [      3:0] column;
+  wire [   BW-1:0] row_words;  // 2^v L
+  wire [   AW-1:0] entry1_addr;
+  wire             chain_phase;
 
   assign table_size = multi ? (6'd1 << {window, 1'b0}) : (6'd1 << window);
   assign row_size = (window == 3'd2) ? 4'd4 : 4'd2;
   assign column = entry_reg[3:0] & (row_size - 1'b1);
   assign row_words = (window == 3'd2) ? {2'd0, len, 2'd0} : {3'd0, len, 1'b0};
-  assign entry1_addr = {table_bank & ~table_split, 4'd0, len};
+  assign entry1_addr = {table_bank, 4'd0, len};
 
   // TABLE OPERANDS
   // T0 = 1, T1 = A, T[2^v] = B, the first of every later row T[2^v] T[t - 2^v],
@@ -186,7 +185,7 @@ module ozp_exp_fold #(
             if (go) begin
               step_reg       <= modmul ? F_MODMUL : F_TABLE;
               entry_reg      <= 6'd0;
-              entry_addr_reg <= {table_bank & ~table_split, {BW{1'b0}}};
+              entry_addr_reg <= {table_bank, {BW{1'b0}}};
               left_reg       <= top_index;
               pos_reg        <= top_pos;
               first_reg      <= 1'b1;
@@ -213,13 +212,9 @@ module ozp_exp_fold #(
             phase_reg <= PH_CHAIN;
             case (step_reg)
               F_TABLE: begin
-                entry_reg     <= entry_reg + 1'b1;
-                prev_addr_reg <= entry_addr_reg;
-                if (table_split && (entry_reg == 6'd15)) begin
-                  entry_addr_reg <= {1'b1, {BW{1'b0}}};
-                end else begin
-                  entry_addr_reg <= entry_addr_reg + {5'd0, len};
-                end
+                entry_reg      <= entry_reg + 1'b1;
+                prev_addr_reg  <= entry_addr_reg;
+                entry_addr_reg <= entry_addr_reg + {5'd0, len};
                 if (entry_reg == table_size - 1'b1) begin
                   step_reg <= F_WINDOW;
                 end
