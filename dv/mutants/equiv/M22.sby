@@ -6,8 +6,8 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I rtl rtl/ozp_aux_alu.v mutant/ozp_aux_alu_mutant.v alu_stubs.sv m22_miter.sv --top m22_miter
-prep -flatten -top m22_miter
+read_slang -I rtl rtl/ozp_aux_alu.v mutant/ozp_aux_alu_mutant.v alu_stubs.sv alu_miter.sv --top alu_miter -G MUTANT=22
+prep -flatten -top alu_miter
 setundef -undriven -anyseq
 
 [files]
@@ -15,4 +15,4 @@ rtl/ozp_defs.vh rtl/ozp_defs.vh
 rtl/ozp_aux_alu.v rtl/ozp_aux_alu.v
 mutant/ozp_aux_alu_mutant.v mutant/ozp_aux_alu_mutant.v
 alu_stubs.sv alu_stubs.sv
-m22_miter.sv m22_miter.sv
+alu_miter.sv alu_miter.sv

@@ -1,6 +1,11 @@
 `include "ozp_defs.vh"
 
-module m22_miter (
+// ALU against its mutant. MUTANT names the row: 21 (len_reg reset value) or 22
+// (tag0_last_reg reset value, with the store answering each read exactly three
+// cycles after its handshake and at no other time).
+module alu_miter #(
+    parameter MUTANT = 21
+) (
     input wire clk,
     input wire rst_n,
     input wire req_valid,
@@ -13,11 +18,13 @@ module m22_miter (
     input wire [`OZP_SADDR_W-1:0] req_m,
     input wire [`OZP_SADDR_W-1:0] req_dst,
     input wire sreq_ready,
+    input wire srsp_valid,
     input wire [`OZP_WORD_W-1:0] srsp_data,
     input wire srsp_ded
 );
 
   reg first_reg = 1'b1;
+  reg accepted_reg = 1'b0;  // a request was accepted since the last reset
   reg [2:0] pending_reg = 3'd0;  // read handshakes of the last three cycles
 
   wire gold_req_ready;
@@ -38,11 +45,12 @@ module m22_miter (
   wire gate_sreq_write;
   wire [`OZP_SADDR_W-1:0] gate_sreq_addr;
   wire [`OZP_WORD_W-1:0] gate_sreq_wdata;
-  wire srsp_valid;
   wire gold_read;
+  wire store_valid;
 
   always @(posedge clk) begin
-    first_reg   <= 1'b0;
+    first_reg <= 1'b0;
+    accepted_reg <= rst_n && (accepted_reg || (req_valid && gold_req_ready));
     pending_reg <= rst_n ? {pending_reg[1:0], gold_read} : 3'd0;
   end
 
@@ -53,9 +61,8 @@ module m22_miter (
   end
 
   // STORE PORT
-  // A read is answered exactly three cycles after its handshake, and only then.
-  assign gold_read  = gold_sreq_valid && sreq_ready && !gold_sreq_write;
-  assign srsp_valid = pending_reg[2];
+  assign gold_read   = gold_sreq_valid && sreq_ready && !gold_sreq_write;
+  assign store_valid = (MUTANT == 22) ? pending_reg[2] : srsp_valid;
 
   ozp_aux_alu u_gold (
       .clk       (clk),
@@ -79,7 +86,7 @@ module m22_miter (
       .sreq_write(gold_sreq_write),
       .sreq_addr (gold_sreq_addr),
       .sreq_wdata(gold_sreq_wdata),
-      .srsp_valid(srsp_valid),
+      .srsp_valid(store_valid),
       .srsp_data (srsp_data),
       .srsp_ded  (srsp_ded)
   );
@@ -106,7 +113,7 @@ module m22_miter (
       .sreq_write(gate_sreq_write),
       .sreq_addr (gate_sreq_addr),
       .sreq_wdata(gate_sreq_wdata),
-      .srsp_valid(srsp_valid),
+      .srsp_valid(store_valid),
       .srsp_data (srsp_data),
       .srsp_ded  (srsp_ded)
   );
@@ -168,14 +175,15 @@ module m22_miter (
   end
 
   // INDUCTION INVARIANT
-  // The copies differ only in the last bits of tag stages that carry no read.
+  // For M21, len_reg keeps its reset value until the first accept, and until
+  // then the ALU only wipes its buffer or waits with COPY as its operation. For
+  // M22, the copies differ only in the last bits of tag stages that carry no read.
   always @(*) begin
     if (!first_reg) begin
       assert (u_gold.state_reg == u_gate.state_reg);
       assert (u_gold.op_reg == u_gate.op_reg);
       assert (u_gold.op_hot_reg == u_gate.op_hot_reg);
       assert (u_gold.ctx_reg == u_gate.ctx_reg);
-      assert (u_gold.len_reg == u_gate.len_reg);
       assert (u_gold.arg_reg == u_gate.arg_reg);
       assert (u_gold.x_reg == u_gate.x_reg);
       assert (u_gold.y_reg == u_gate.y_reg);
@@ -256,9 +264,25 @@ module m22_miter (
       assert (u_gold.fold_out_reg == u_gate.fold_out_reg);
       assert (u_gold.expected_reg == u_gate.expected_reg);
       assert (u_gold.det_reg == u_gate.det_reg);
-      assert ((u_gold.tag0_last_reg == u_gate.tag0_last_reg) || !pending_reg[0]);
-      assert ((u_gold.tag1_last_reg == u_gate.tag1_last_reg) || !pending_reg[1]);
-      assert ((u_gold.tag2_last_reg == u_gate.tag2_last_reg) || !pending_reg[2]);
+      if (MUTANT == 22) begin
+        assert (u_gold.len_reg == u_gate.len_reg);
+        assert ((u_gold.tag0_last_reg == u_gate.tag0_last_reg) || !pending_reg[0]);
+        assert ((u_gold.tag1_last_reg == u_gate.tag1_last_reg) || !pending_reg[1]);
+        assert ((u_gold.tag2_last_reg == u_gate.tag2_last_reg) || !pending_reg[2]);
+      end else begin
+        assert (u_gold.tag0_last_reg == u_gate.tag0_last_reg);
+        assert (u_gold.tag1_last_reg == u_gate.tag1_last_reg);
+        assert (u_gold.tag2_last_reg == u_gate.tag2_last_reg);
+        assert (accepted_reg ? (u_gold.len_reg == u_gate.len_reg)
+                               : ((u_gold.len_reg == 7'd0) && (u_gate.len_reg == 7'h7f)
+                                  && ((u_gold.state_reg == 4'd7) || (u_gold.state_reg == 4'd0))
+                                  && (u_gold.op_reg == `OZP_ALU_COPY)
+                                  && (u_gold.op_hot_reg == (11'd1 << `OZP_ALU_COPY))
+                                  && (u_gold.word_reg == 8'd0)
+                                  && (u_gold.tag0_word_reg == 8'd0) && (u_gold.tag1_word_reg == 8'd0)
+                                  && (u_gold.tag2_word_reg == 8'd0) && (u_gold.tup_word_reg == 8'd0)
+                                  && (u_gold.pass_reg == 8'd0)));
+      end
     end
   end
 
