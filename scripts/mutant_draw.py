@@ -80,9 +80,13 @@ def main():
     args = parser.parse_args()
 
     rows = []
+    fields = ["id", "kind", "file", "line", "old", "new", "test", "case", "timeout", "seed", "status",
+              "note"]
     if os.path.exists(args.table):
         with open(args.table) as handle:
-            rows = list(csv.DictReader(handle, delimiter="\t"))
+            reader = csv.DictReader(handle, delimiter="\t")
+            fields = reader.fieldnames
+            rows = list(reader)
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [c for c in candidates(args.files) if tuple(c.split(":")) not in taken]
     drawn = shuf(pool, args.count, args.seed)
@@ -94,11 +98,10 @@ def main():
         new_text, old, new = mutate(text)
         rows.append({
             "id": f"M{next_id:02d}", "kind": args.kind, "file": path, "line": number,
-            "old": text.strip(), "new": new_text.strip(), "test": args.test,
-            "seed": args.seed, "status": "drawn", "note": ""})
+            "old": text.strip(), "new": new_text.strip(), "test": args.test, "case": "",
+            "timeout": "", "seed": args.seed, "status": "drawn", "note": ""})
         next_id += 1
 
-    fields = ["id", "kind", "file", "line", "old", "new", "test", "seed", "status", "note"]
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
         writer.writeheader()

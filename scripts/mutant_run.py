@@ -1,23 +1,98 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test.
+"""Apply each mutant of the table to a copy of the tree and run its catching case.
 
-A mutant is killed only when its test fails on a check or on the testbench's
-cycle watchdog. A build error or a wall-clock time-out is not a kill and is
-reported as such.
+A mutant is killed only when its case fails on a check or on the testbench's
+cycle watchdog. A build error, a crash before the closing line and a
+wall-clock time-out are never kills and are reported as such.
 """
 import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
-# Build target that goes with each test target.
-BUILD_TARGET = {"test-array": "array-build", "test-top": "tb-build"}
+# Build target that goes with each test target
+BUILD_TARGET = {"test-array": "array-build", "test-top": "tb-build", "test-alu": "alu-build"}
 
-# A killed mutant needs one failing case, so the top-level run stops there.
-STOP_ARGS = {"test-top": ["TB_RUN_ARGS=--stop-on-failure"]}
+# The shipped array has eight processing elements, so unit mutants run that model alone.
+ARRAY_ARGS = ["ARRAY_PES=8"]
+
+KNOWN = "dv/tests/known_failures.list"
+
+
+def case_args(test, case):
+    if test == "test-top":
+        only = f" --only {case}" if case else ""
+        return [f"TB_RUN_ARGS=--stop-on-failure{only}"]
+    if test == "test-array":
+        return ARRAY_ARGS + ([f"ARRAY_RUN_ARGS=--case {case}"] if case else [])
+    if test == "test-alu":
+        return [f"ALU_RUN_ARGS=--case {case}"] if case else []
+    raise ValueError(f"no runner for {test}")
+
+
+def known_cases():
+    names = set()
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            fields = line.split("#")[0].split()
+            if len(fields) >= 3:
+                names.add(fields[2])
+    return names
+
+
+def run_logged(command, log, timeout, env=None):
+    """Run a command in its own process group, so that a time-out ends the
+    simulators that make started as well. Returns the exit code, or None on a
+    time-out."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=env)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def apply_mutant(row, work):
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that moved is followed only when its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(path, "w").write("\n".join(lines))
+    return index + 1
+
+
+def verdict(test, case, text, code):
+    """Reads one case's log. Returns killed, survived or an error text."""
+    failed = re.findall(r"^FAIL (\S+)", text, re.M)
+    ran = re.findall(r"^(?:PASS|FAIL|KNOWN) (\S+)", text, re.M)
+    if test == "test-top":
+        closing = re.search(r"^top: \d+ passed, (\d+) failed$", text, re.M)
+    else:
+        closing = re.search(r"^\d+ passed, (\d+) failed$", text, re.M)
+    if not closing:
+        return "stopped before its closing line, not a kill"
+    if case and case not in ran:
+        return f"case {case} did not run"
+    if (failed if not case else [name for name in failed if name == case]):
+        return "killed" if code != 0 else "failed a case but exited 0"
+    if code != 0 or int(closing.group(1)) != 0:
+        return "failed outside its case, not a kill"
+    return "survived"
 
 
 def main():
@@ -25,7 +100,11 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     parser.add_argument("--tests", nargs="*", help="run only rows whose test is one of these")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--whole", action="store_true",
+                        help="run the whole test target instead of the rows' cases")
+    parser.add_argument("--timeout", type=int, default=2400,
+                        help="seconds for a row without its own time-out")
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
@@ -46,55 +125,74 @@ def main():
         return 1
 
     root = os.getcwd()
+    known = known_cases()
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        # Copies at the same depth share compiled objects
+        env.setdefault("CCACHE_BASEDIR", root)
 
     def run_one(row):
-        work = os.path.join(args.work, row["id"])
+        ident = row["id"]
+        work = os.path.join(args.work, ident)
+        log = os.path.join(args.work, ident)
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(root, work, ignore=shutil.ignore_patterns("build", ".git"))
-        path = os.path.join(work, row["file"])
-        lines = open(path).read().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            # The line may have moved with edits above it
-            matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(matches) != 1:
-                return "gone", "line gone"
-            index = matches[0]
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        open(path, "w").write("\n".join(lines))
-        build = subprocess.run(["make", "-C", work, BUILD_TARGET[row["test"]]],
-                               capture_output=True, text=True)
-        if build.returncode != 0:
-            return "broken", "does not build"
-        try:
-            run = subprocess.run(["make", "-C", work, row["test"]] + STOP_ARGS.get(row["test"], []),
-                                 capture_output=True,
-                                 text=True, timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            return "survived", "wall-clock time-out, not a kill"
-        log = run.stdout + run.stderr
-        open(os.path.join(args.work, row["id"] + ".log"), "w").write(log)
+        line = apply_mutant(row, work)
+        if line is None:
+            return "broken", "line gone", ""
+        moved = f", now at line {line}" if str(line) != row["line"] else ""
+
+        start = time.monotonic()
+        extra = ARRAY_ARGS if row["test"] == "test-array" else []
+        code = run_logged(["make", "-C", work, BUILD_TARGET[row["test"]]] + extra,
+                          log + ".build.log", args.build_timeout, env)
+        build_seconds = time.monotonic() - start
+        if code is None:
+            return "error", f"build time-out after {args.build_timeout} s, not a kill", moved
+        if code != 0:
+            return "broken", "does not build", moved
+
+        cases = [c for c in row.get("case", "").split(",") if c] if not args.whole else []
+        limit = int(row["timeout"]) if row.get("timeout") and not args.whole else args.timeout
+        results = []
+        for case in cases or [None]:
+            if case in known:
+                return "error", f"case {case} is a listed known failure and cannot kill", moved
+            start = time.monotonic()
+            code = run_logged(["make", "-C", work, row["test"]] + case_args(row["test"], case),
+                              log + ".log", limit, env)
+            seconds = time.monotonic() - start
+            label = row["test"] + (f" {case}" if case else "")
+            timing = f"build {build_seconds:.0f} s, run {seconds:.0f} s"
+            if code is None:
+                return "error", f"{label}: wall-clock time-out after {limit} s, not a kill ({timing})", moved
+            text = open(log + ".log").read()
+            result = verdict(row["test"], case, text, code)
+            if result == "killed":
+                if not case:
+                    names = re.findall(r"^FAIL (\S+)", text, re.M)
+                    label += f" (first failing case {names[0]})"
+                shutil.rmtree(work, ignore_errors=True)
+                return "killed", f"killed by {label} ({timing})", moved
+            if result != "survived":
+                return "error", f"{label}: {result} ({timing})", moved
+            results.append(f"{label} ({timing})")
         shutil.rmtree(work, ignore_errors=True)
-        if run.returncode != 0:
-            return "killed", "killed by " + row["test"]
-        return "survived", "SURVIVED " + row["test"]
+        return "survived", "SURVIVED " + ", ".join(results), moved
 
     os.makedirs(args.work, exist_ok=True)
-    killed = survived = broken = 0
+    counts = {"killed": 0, "survived": 0, "broken": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_one, rows))
-    for row, (verdict, text) in zip(rows, results):
-        print(f"{row['id']} {row['file']}:{row['line']} {text}")
-        if verdict == "killed":
-            killed += 1
-        elif verdict == "survived":
-            survived += 1
-        else:
-            broken += 1
+    for row, (result, text, moved) in zip(rows, results):
+        print(f"{row['id']} {row['file']}:{row['line']}{moved} {text}")
+        counts[result] += 1
 
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not built")
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 and broken == 0 else 1
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['broken']} not built, {counts['error']} not decided")
+    failed = counts["survived"] + counts["broken"] + counts["error"]
+    print(f"{counts['killed']} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
