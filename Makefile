@@ -9,7 +9,15 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint elab test help synth synth-unit mutants equiv formal
+# Verilator builds share compiled objects through ccache when it is installed.
+# Paths are hashed relative to the tree, so that the mutant copies hit too.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          ?= ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+.PHONY: all lint elab test help synth synth-unit mutants mutant-runs equiv formal
 
 all: lint elab test
 
@@ -19,7 +27,8 @@ help:
 	@echo "make test    unit and top-level tests"
 	@echo "make synth   Yosys to ASAP7 cells, OpenSTA at the slow corner (NUM_PE 8)"
 	@echo "make synth-unit UNIT=ozp_mont_pe   the same for one unit top"
-	@echo "make mutants run the killed mutants against their tests, after make equiv"
+	@echo "make mutants run the killed mutants against their cases, after make equiv"
+	@echo "make mutant-runs   the same without make equiv"
 	@echo "make equiv   prove the mutants marked equivalent"
 	@echo "make formal  SymbiYosys proofs in dv/formal"
 
@@ -49,9 +58,13 @@ formal:
 
 # MUTANTS
 MUTANT_JOBS ?= 2
-# A mutant run past this many seconds is a time-out, never a kill
+# A run past its row's time-out, or past this many seconds for a row without
+# one, is a time-out and never a kill
 MUTANT_TIMEOUT ?= 2400
 mutants: equiv
+	$(MAKE) --no-print-directory mutant-runs
+
+mutant-runs:
 	python3 scripts/mutant_run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 equiv:

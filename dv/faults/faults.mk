@@ -18,8 +18,9 @@ FAULTS_SRCS       := $(FAULTS_DIR)/campaign.cpp \
                      $(addprefix dv/tb/,axi_mem.cpp axil_drv.cpp bench.cpp bignum.cpp model.cpp ref_openssl.cpp)
 FAULTS_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) -O2 \
                      --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
-                     -Mdir $(FAULTS_BUILD)/obj -MAKEFLAGS OPT_FAST=-O2 \
-                     -CFLAGS "-O2 -std=c++17 -pthread -I$(CURDIR)/dv/tb" -LDFLAGS "-lcrypto -pthread"
+                     -Mdir $(FAULTS_BUILD)/obj -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+                     -MAKEFLAGS OPT_GLOBAL=-O2 -CFLAGS "-std=c++17 -pthread -I$(CURDIR)/dv/tb" \
+                     -LDFLAGS "-lcrypto -pthread"
 
 TEST_TARGETS += test-faults
 

@@ -9,6 +9,10 @@ TB_CASES      += dv/tests/cases/full.list
 endif
 TB_CXX        ?= g++
 TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
+# Model and testbench code at OPT_FAST, the model's run-once code at OPT_SLOW
+TB_OPT_FAST   ?= -O2
+TB_OPT_SLOW   ?= -O0
+TB_GROUPS     ?= 0
 TB_RUN_ARGS   ?=
 TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp keys.cpp)
@@ -24,8 +28,10 @@ TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.
 TB_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
-                 --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
-                 -Mdir $(TB_OBJ) -CFLAGS "$(TB_CXXFLAGS) -I$(CURDIR)/$(TB_DIR)" -LDFLAGS -lcrypto
+                 --x-assign unique --x-initial unique --build-jobs 2 --output-groups $(TB_GROUPS) \
+                 -Wno-fatal -Mdir $(TB_OBJ) -CFLAGS "-std=c++17 -Wall -Wextra -I$(CURDIR)/$(TB_DIR)" \
+                 -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW) \
+                 -MAKEFLAGS OPT_GLOBAL=-O2 -LDFLAGS -lcrypto
 
 .PHONY: test-top test-top-model tb-build
 
