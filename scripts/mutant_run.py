@@ -27,8 +27,8 @@ KNOWN = "dv/tests/known_failures.list"
 
 def case_args(test, case):
     if test == "test-top":
-        only = f" --only {case}" if case else ""
-        return [f"TB_RUN_ARGS=--stop-on-failure{only}"]
+        return ["TB_CASE_ARGS=--stop-on-failure"] + ([f"TB_ONLY={case}", "TB_JOBS=1"] if case
+                                                     else ["TB_JOBS=2"])
     if test == "test-array":
         return ARRAY_ARGS + ([f"ARRAY_RUN_ARGS=--case {case}"] if case else [])
     if test == "test-alu":

@@ -14,6 +14,9 @@ TB_OPT_FAST   ?= -O2
 TB_OPT_SLOW   ?= -O0
 TB_GROUPS     ?= 0
 TB_RUN_ARGS   ?=
+TB_JOBS       ?= $(shell nproc)
+TB_ONLY       ?=
+TB_CASE_ARGS  ?=
 TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp keys.cpp)
 TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
@@ -51,6 +54,10 @@ tb-build: $(TB_SIM)
 test-top-model: $(TB_SELFTEST)
 	$(TB_SELFTEST) $(TB_CASES)
 
+# One simulator process per case, longest first. TB_ONLY takes a comma-separated
+# list of case names, and TB_CASE_ARGS=--stop-on-failure starts no case after a failure.
 test-top:
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
-	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) --known dv/tests/known_failures.list $(TB_CASES)
+	python3 scripts/case_run.py --jobs $(TB_JOBS) --known dv/tests/known_failures.list \
+	  --times $(TB_BUILD)/case_times $(if $(TB_ONLY),--only $(TB_ONLY)) $(TB_CASE_ARGS) \
+	  --sim "$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS)" $(TB_CASES)
