@@ -35,6 +35,7 @@ def main():
     parser.add_argument("--stop-on-failure", action="store_true",
                         help="start no further case once one has failed")
     parser.add_argument("--times", help="file of case run times, read for the order and rewritten")
+    parser.add_argument("--order", help="file of case run times, read for the order when --times is absent")
     parser.add_argument("lists", nargs="+")
     args = parser.parse_args()
 
@@ -48,14 +49,16 @@ def main():
             return 1
         names = [name for name in names if name in wanted]
 
-    # Longest first, from the last run's times where there are any
+    # Longest first, by the last run's times or else the committed ones, and
+    # cases of unknown length ahead of all
     times = {}
-    if args.times and os.path.exists(args.times):
-        for line in open(args.times):
-            fields = line.split()
+    source = args.times if args.times and os.path.exists(args.times) else args.order
+    if source and os.path.exists(source):
+        for line in open(source):
+            fields = line.split("#")[0].split()
             if len(fields) == 2:
                 times[fields[0]] = float(fields[1])
-    order = sorted(names, key=lambda name: -times.get(name, 0.0))
+    order = sorted(names, key=lambda name: -times.get(name, float("inf")))
 
     command = shlex.split(args.sim)
     failed_once = []

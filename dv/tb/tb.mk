@@ -59,5 +59,6 @@ test-top-model: $(TB_SELFTEST)
 test-top:
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
 	python3 scripts/case_run.py --jobs $(TB_JOBS) --known dv/tests/known_failures.list \
-	  --times $(TB_BUILD)/case_times $(if $(TB_ONLY),--only $(TB_ONLY)) $(TB_CASE_ARGS) \
+	  --times $(TB_BUILD)/case_times --order dv/tests/cases/case_times.list \
+	  $(if $(TB_ONLY),--only $(TB_ONLY)) $(TB_CASE_ARGS) \
 	  --sim "$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS)" $(TB_CASES)
