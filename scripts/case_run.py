@@ -89,7 +89,7 @@ def main():
                 if not line.startswith("top: "):
                     print(line)
             if not closing:
-                print(f"FAIL {name} (exit {process.returncode} before its closing line)")
+                print(f"CRASH {name} (exit {process.returncode} before its closing line)")
                 failed += 1
                 failures.append(name)
             else:
@@ -99,7 +99,7 @@ def main():
                 if int(closing.group(2)):
                     failures.append(name)
                 elif process.returncode != 0 and not listed:
-                    print(f"FAIL {name} (exit {process.returncode} after a passing closing line)")
+                    print(f"CRASH {name} (exit {process.returncode} after a passing closing line)")
                     failed += 1
                     failures.append(name)
             sys.stdout.flush()

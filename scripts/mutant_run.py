@@ -31,9 +31,9 @@ def case_args(test, case):
                                                      else ["TB_JOBS=2"])
     if test == "test-array":
         return ARRAY_ARGS + ([f"ARRAY_RUN_ARGS=--case {case}"] if case else [])
-    if test == "test-alu":
-        return [f"ALU_RUN_ARGS=--case {case}"] if case else []
-    raise ValueError(f"no runner for {test}")
+    if test == "test-alu" and not case:
+        return []
+    raise ValueError(f"no way to run case {case} of {test}")
 
 
 def known_cases():
@@ -86,6 +86,8 @@ def verdict(test, case, text, code):
         closing = re.search(r"^\d+ passed, (\d+) failed$", text, re.M)
     if not closing:
         return "stopped before its closing line, not a kill"
+    if re.search(r"^CRASH ", text, re.M):
+        return "simulator crashed, not a kill"
     if case and case not in ran:
         return f"case {case} did not run"
     if (failed if not case else [name for name in failed if name == case]):
@@ -107,6 +109,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--keep", action="store_true", help="keep each mutated copy and its build")
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -172,12 +175,14 @@ def main():
                 if not case:
                     names = re.findall(r"^FAIL (\S+)", text, re.M)
                     label += f" (first failing case {names[0]})"
-                shutil.rmtree(work, ignore_errors=True)
+                if not args.keep:
+                    shutil.rmtree(work, ignore_errors=True)
                 return "killed", f"killed by {label} ({timing})", moved
             if result != "survived":
                 return "error", f"{label}: {result} ({timing})", moved
             results.append(f"{label} ({timing})")
-        shutil.rmtree(work, ignore_errors=True)
+        if not args.keep:
+            shutil.rmtree(work, ignore_errors=True)
         return "survived", "SURVIVED " + ", ".join(results), moved
 
     os.makedirs(args.work, exist_ok=True)
