@@ -8,6 +8,7 @@ export TMPDIR=/tmp
 mkdir -p "$build"
 
 failed=0
+begin=$(date +%s)
 for config in "$here"/*.sby; do
   name=$(basename "$config" .sby)
   start=$(date +%s)
@@ -21,5 +22,6 @@ for config in "$here"/*.sby; do
     failed=1
   fi
 done
+echo "formal: $(($(date +%s) - begin)) s in all"
 
 exit $failed

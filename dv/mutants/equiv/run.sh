@@ -14,6 +14,7 @@ if [ ${#ids[@]} -eq 0 ]; then
 fi
 
 failed=0
+begin=$(date +%s)
 for id in "${ids[@]}"; do
   work="$build/$id"
   rm -rf "$work"
@@ -57,5 +58,6 @@ PY
     failed=1
   fi
 done
+echo "equiv: $(($(date +%s) - begin)) s in all"
 
 exit $failed
