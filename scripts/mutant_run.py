@@ -104,6 +104,7 @@ def main():
     parser.add_argument("--tests", nargs="*", help="run only rows whose test is one of these")
     parser.add_argument("--whole", action="store_true",
                         help="run the whole test target instead of the rows' cases")
+    parser.add_argument("--case", help="comma-separated cases to run instead of the rows' own")
     parser.add_argument("--timeout", type=int, default=2400,
                         help="seconds for a row without its own time-out")
     parser.add_argument("--build-timeout", type=int, default=3600)
@@ -155,8 +156,11 @@ def main():
         if code != 0:
             return "broken", "does not build", moved
 
-        cases = [c for c in row.get("case", "").split(",") if c] if not args.whole else []
-        limit = int(row["timeout"]) if row.get("timeout") and not args.whole else args.timeout
+        cases = [c for c in (args.case or row.get("case", "")).split(",") if c]
+        own = not args.whole and not args.case
+        if args.whole:
+            cases = []
+        limit = int(row["timeout"]) if row.get("timeout") and own else args.timeout
         results = []
         for case in cases or [None]:
             if case in known:
@@ -185,13 +189,18 @@ def main():
             shutil.rmtree(work, ignore_errors=True)
         return "survived", "SURVIVED " + ", ".join(results), moved
 
+    # Longest time-out first, so that the slow rows overlap the quick ones
+    rows.sort(key=lambda row: -int(row.get("timeout") or args.timeout))
+
     os.makedirs(args.work, exist_ok=True)
     counts = {"killed": 0, "survived": 0, "broken": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, rows))
-    for row, (result, text, moved) in zip(rows, results):
-        print(f"{row['id']} {row['file']}:{row['line']}{moved} {text}")
-        counts[result] += 1
+        futures = {pool.submit(run_one, row): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result, text, moved = future.result()
+            print(f"{row['id']} {row['file']}:{row['line']}{moved} {text}", flush=True)
+            counts[result] += 1
 
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['broken']} not built, {counts['error']} not decided")
