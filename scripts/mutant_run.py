@@ -22,13 +22,16 @@ BUILD_TARGET = {"test-array": "array-build", "test-top": "tb-build", "test-alu":
 # The shipped array has eight processing elements, so unit mutants run that model alone.
 ARRAY_ARGS = ["ARRAY_PES=8"]
 
+# Coverage builds cost several times a plain one, so the runner builds plainly.
+MAKE_ARGS = ["COVERAGE=0"]
+
 KNOWN = "dv/tests/known_failures.list"
 
 
-def case_args(test, case):
+def case_args(test, case, jobs=1):
     if test == "test-top":
-        return ["TB_CASE_ARGS=--stop-on-failure"] + ([f"TB_ONLY={case}", "TB_JOBS=1"] if case
-                                                     else ["TB_JOBS=2"])
+        return ["TB_CASE_ARGS=--stop-on-failure", f"TB_JOBS={jobs if case else 2}"] + (
+            [f"TB_ONLY={case}"] if case else [])
     if test == "test-array":
         return ARRAY_ARGS + ([f"ARRAY_RUN_ARGS=--case {case}"] if case else [])
     if test == "test-alu" and not case:
@@ -135,8 +138,44 @@ def main():
         # Copies at the same depth share compiled objects
         env.setdefault("CCACHE_BASEDIR", root)
 
+    def build(work, test, log):
+        extra = ARRAY_ARGS if test == "test-array" else []
+        return run_logged(["make", "-C", work, BUILD_TARGET[test]] + MAKE_ARGS + extra,
+                          log + ".build.log", args.build_timeout, env)
+
+    def run_case(work, test, case, log, limit, jobs=1):
+        return run_logged(["make", "-C", work, test] + MAKE_ARGS + case_args(test, case, jobs),
+                          log + ".log", limit, env)
+
+    def row_cases(row):
+        if args.whole:
+            return []
+        return [c for c in (args.case or row.get("case", "")).split(",") if c]
+
+    def run_clean(test, cases):
+        """Builds an unmutated copy, which fills the compiler cache for the
+        mutants, and checks that their cases pass without a mutant."""
+        work = os.path.join(args.work, "clean-" + test)
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(root, work, ignore=shutil.ignore_patterns("build", ".git"))
+        code = build(work, test, work)
+        if code != 0:
+            return f"the unmutated copy does not build for {test}"
+        joined = ",".join(cases) if cases else None
+        code = run_case(work, test, joined, work, args.timeout, jobs=2)
+        if code is None:
+            return f"{test} {joined}: wall-clock time-out without a mutant"
+        text = open(work + ".log").read()
+        if code != 0 or verdict(test, None, text, code) != "survived":
+            return f"{test} {joined}: fails without a mutant, see {work}.log"
+        if not args.keep:
+            shutil.rmtree(work, ignore_errors=True)
+        return None
+
     def run_one(row):
         ident = row["id"]
+        if clean_errors.get(row["test"]):
+            return "error", clean_errors[row["test"]], ""
         work = os.path.join(args.work, ident)
         log = os.path.join(args.work, ident)
         shutil.rmtree(work, ignore_errors=True)
@@ -147,27 +186,22 @@ def main():
         moved = f", now at line {line}" if str(line) != row["line"] else ""
 
         start = time.monotonic()
-        extra = ARRAY_ARGS if row["test"] == "test-array" else []
-        code = run_logged(["make", "-C", work, BUILD_TARGET[row["test"]]] + extra,
-                          log + ".build.log", args.build_timeout, env)
+        code = build(work, row["test"], log)
         build_seconds = time.monotonic() - start
         if code is None:
             return "error", f"build time-out after {args.build_timeout} s, not a kill", moved
         if code != 0:
             return "broken", "does not build", moved
 
-        cases = [c for c in (args.case or row.get("case", "")).split(",") if c]
+        cases = row_cases(row)
         own = not args.whole and not args.case
-        if args.whole:
-            cases = []
         limit = int(row["timeout"]) if row.get("timeout") and own else args.timeout
         results = []
         for case in cases or [None]:
             if case in known:
                 return "error", f"case {case} is a listed known failure and cannot kill", moved
             start = time.monotonic()
-            code = run_logged(["make", "-C", work, row["test"]] + case_args(row["test"], case),
-                              log + ".log", limit, env)
+            code = run_case(work, row["test"], case, log, limit)
             seconds = time.monotonic() - start
             label = row["test"] + (f" {case}" if case else "")
             timing = f"build {build_seconds:.0f} s, run {seconds:.0f} s"
@@ -194,7 +228,20 @@ def main():
 
     os.makedirs(args.work, exist_ok=True)
     counts = {"killed": 0, "survived": 0, "broken": 0, "error": 0}
+    clean_errors = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        tests = sorted({row["test"] for row in rows})
+        wanted = {test: [] for test in tests}
+        for row in rows:
+            for case in row_cases(row):
+                if case not in wanted[row["test"]]:
+                    wanted[row["test"]].append(case)
+        start = time.monotonic()
+        for test, error in zip(tests, pool.map(lambda test: run_clean(test, wanted[test]), tests)):
+            clean_errors[test] = error
+            print(f"unmutated {test}: {error or 'cases pass'}", flush=True)
+        print(f"unmutated builds and cases took {time.monotonic() - start:.0f} s", flush=True)
+
         futures = {pool.submit(run_one, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
