@@ -14,7 +14,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--check", action="store_true", help="list moved rows, write nothing")
+    parser.add_argument("--set", nargs="*", default=[], metavar="ID=LINE",
+                        help="place rows whose text is repeated, checked against the text")
     args = parser.parse_args()
+    chosen = dict(item.split("=", 1) for item in args.set)
 
     with open(args.table) as handle:
         reader = csv.DictReader(handle, delimiter="\t")
@@ -28,6 +31,16 @@ def main():
         except OSError:
             print(f"{row['id']} {row['file']}: file gone")
             unresolved += 1
+            continue
+        if row["id"] in chosen:
+            if lines[int(chosen[row["id"]]) - 1].strip() != row["old"]:
+                print(f"{row['id']} {row['file']}:{chosen[row['id']]} does not read the row's text")
+                unresolved += 1
+                continue
+            if chosen[row["id"]] != row["line"]:
+                print(f"{row['id']} {row['file']}:{row['line']} set to line {chosen[row['id']]}")
+                row["line"] = chosen[row["id"]]
+                moved += 1
             continue
         index = int(row["line"]) - 1
         if index < len(lines) and lines[index].strip() == row["old"]:

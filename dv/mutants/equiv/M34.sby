@@ -16,4 +16,5 @@ rtl/ozp_exp_ctx.v rtl/ozp_exp_ctx.v
 rtl/ozp_exp_args.v rtl/ozp_exp_args.v
 mutant/ozp_exp_ctx_mutant.v mutant/ozp_exp_ctx_mutant.v
 ctx_stubs.sv ctx_stubs.sv
+ctx_regs.svh ctx_regs.svh
 ctx_miter.sv ctx_miter.sv

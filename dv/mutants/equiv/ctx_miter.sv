@@ -186,7 +186,8 @@ module ctx_copy #(
 
 endmodule
 
-// Job context against its mutant. MUTANT names the row (33 base_bad_reg or
+// Job context against its mutant, with the stubs and the register list that
+// ctx_gen.py writes from the RTL. MUTANT names the row (33 base_bad_reg or
 // 34 loaded_reg), whose register may differ until the job overwrites it.
 module ctx_miter #(
     parameter MUTANT = 34
@@ -266,74 +267,7 @@ module ctx_miter #(
   // only before its first write after reset, in the states listed.
   always @(*) begin
     if (!first_reg) begin
-      `SAME(state_reg)
-      `SAME(status_reg)
-      `SAME(opcode_reg)
-      `SAME(flags_reg)
-      `SAME(window_field_reg)
-      `SAME(n_words_reg)
-      `SAME(p_words_reg)
-      `SAME(q_words_reg)
-      `SAME(x_bits_reg)
-      `SAME(y_bits_reg)
-      `SAME(e_bits_reg)
-      `SAME(reserved_reg)
-      `SAME(ptr_result_reg)
-      `SAME(ptr_n_reg)
-      `SAME(ptr_a_reg)
-      `SAME(ptr_b_reg)
-      `SAME(ptr_x_reg)
-      `SAME(ptr_y_reg)
-      `SAME(ptr_p_reg)
-      `SAME(ptr_q_reg)
-      `SAME(ptr_qinv_reg)
-      `SAME(ptr_e_reg)
-      `SAME(ptr_r2n_reg)
-      `SAME(ptr_r2p_reg)
-      `SAME(ptr_r2q_reg)
-      `SAME(run_reg)
-      `SAME(modexp_reg)
-      `SAME(multi_reg)
-      `SAME(fold_reg)
-      `SAME(crt_reg)
-      `SAME(r2n_reg)
-      `SAME(r2p_reg)
-      `SAME(r2q_reg)
-      `SAME(window_reg)
-      `SAME(words_reg)
-      `SAME(len_reg)
-      `SAME(p_len_reg)
-      `SAME(q_len_reg)
-      `SAME(x_len_reg)
-      `SAME(x_words_reg)
-      `SAME(x_bytes_reg)
-      `SAME(x_exp_bits_reg)
-      `SAME(y_len_reg)
-      `SAME(y_words_reg)
-      `SAME(y_bytes_reg)
-      `SAME(e_len_reg)
-      `SAME(e_words_reg)
-      `SAME(e_bytes_reg)
-      `SAME(squares_reg)
-      `SAME(odd_part_reg)
-      `SAME(p_squares_reg)
-      `SAME(p_odd_reg)
-      `SAME(q_squares_reg)
-      `SAME(q_odd_reg)
-      `SAME(table_split_reg)
-      `SAME(ld_count_reg)
-      `SAME(retried_reg)
-      `SAME(ld_err_reg)
-      `SAME(ld_index_reg)
-      `SAME(st_out_reg)
-      `SAME(alu_sent_reg)
-      `SAME(alu_wait_reg)
-      `SAME(alu_index_reg)
-      `SAME(n_size_bad_reg)
-      `SAME(n_even_reg)
-      `SAME(x_zero_reg)
-      `SAME(fold_bad_reg)
-      `SAME(verify_fail_reg)
+`include "ctx_regs.svh"
       if (MUTANT == 33) begin
         `SAME(loaded_reg)
         assert ((`GOLD.base_bad_reg == `GATE.base_bad_reg) || BEFORE_CHECKS[`GOLD.state_reg]);

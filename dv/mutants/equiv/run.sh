@@ -22,6 +22,13 @@ for id in "${ids[@]}"; do
   cp -r rtl "$work/rtl"
   cp "$here/$id.sby" "$here"/*.sv "$work/"
 
+  # The job context proofs take their stubs and register list from the RTL
+  if grep -q ctx_stubs.sv "$here/$id.sby" && ! python3 "$here/ctx_gen.py" rtl "$work"; then
+    echo "$id: stubs not written"
+    failed=1
+    continue
+  fi
+
   # Apply the mutant to a renamed copy, so that both versions elaborate together
   if ! python3 - "$table" "$id" "$work" <<'PY'; then
 import csv, os, sys
