@@ -168,6 +168,10 @@ def main():
         text = open(work + ".log").read()
         if code != 0 or verdict(test, None, text, code) != "survived":
             return f"{test} {joined}: fails without a mutant, see {work}.log"
+        passed = re.findall(r"^PASS (\S+)", text, re.M)
+        missing = [case for case in cases if case not in passed]
+        if missing:
+            return f"{test}: {', '.join(missing)} did not run, see {work}.log"
         if not args.keep:
             shutil.rmtree(work, ignore_errors=True)
         return None
