@@ -9,8 +9,10 @@ TB_CASES      += dv/tests/cases/full.list
 endif
 TB_CXX        ?= g++
 TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
-# Model and testbench code at OPT_FAST, the model's run-once code at OPT_SLOW
-TB_OPT_FAST   ?= -O2
+# Model and testbench code at OPT_FAST, the model's run-once code at OPT_SLOW.
+# The coverage model is built at -O1 because gcc -O2 takes over ten minutes on one
+# of its files, against 13 s at -O1.
+TB_OPT_FAST   ?= $(if $(filter 1,$(COVERAGE)),-O1,-O2)
 TB_OPT_SLOW   ?= -O0
 TB_GROUPS     ?= 0
 TB_RUN_ARGS   ?=
@@ -30,7 +32,7 @@ TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.
-TB_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
+TB_VFLAGS      = --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
                  --x-assign unique --x-initial unique --build-jobs 2 --output-groups $(TB_GROUPS) \
                  -Wno-fatal -Mdir $(TB_OBJ) -CFLAGS "-std=c++17 -Wall -Wextra -I$(CURDIR)/$(TB_DIR)" \
                  -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW) \
