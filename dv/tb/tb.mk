@@ -9,7 +9,16 @@ TB_CASES      += dv/tests/cases/full.list
 endif
 TB_CXX        ?= g++
 TB_CXXFLAGS   := -O2 -std=c++17 -Wall -Wextra
+# Model and testbench code at OPT_FAST, the model's run-once code at OPT_SLOW.
+# The coverage model is built at -O1 because gcc -O2 takes over ten minutes on one
+# of its files, against 13 s at -O1.
+TB_OPT_FAST   ?= $(if $(filter 1,$(COVERAGE)),-O1,-O2)
+TB_OPT_SLOW   ?= -O0
+TB_GROUPS     ?= 0
 TB_RUN_ARGS   ?=
+TB_JOBS       ?= $(shell nproc)
+TB_ONLY       ?=
+TB_CASE_ARGS  ?=
 TB_SRCS       := $(filter-out $(TB_DIR)/selftest_main.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_MODEL_SRCS := $(addprefix $(TB_DIR)/,selftest_main.cpp cases.cpp model_tests.cpp model.cpp bignum.cpp ref_openssl.cpp axi_mem.cpp keys.cpp)
 TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
@@ -23,9 +32,11 @@ TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.
-TB_VFLAGS     := --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
-                 --x-assign unique --x-initial unique --build-jobs 2 -Wno-fatal \
-                 -Mdir $(TB_OBJ) -CFLAGS "$(TB_CXXFLAGS) -I$(CURDIR)/$(TB_DIR)" -LDFLAGS -lcrypto
+TB_VFLAGS      = --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
+                 --x-assign unique --x-initial unique --build-jobs 2 --output-groups $(TB_GROUPS) \
+                 -Wno-fatal -Mdir $(TB_OBJ) -CFLAGS "-std=c++17 -Wall -Wextra -I$(CURDIR)/$(TB_DIR)" \
+                 -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW) \
+                 -MAKEFLAGS OPT_GLOBAL=-O2 -LDFLAGS -lcrypto
 
 .PHONY: test-top test-top-model tb-build
 
@@ -45,6 +56,11 @@ tb-build: $(TB_SIM)
 test-top-model: $(TB_SELFTEST)
 	$(TB_SELFTEST) $(TB_CASES)
 
+# One simulator process per case, longest first. TB_ONLY takes a comma-separated
+# list of case names, and TB_CASE_ARGS=--stop-on-failure starts no case after a failure.
 test-top:
 	@$(MAKE) --no-print-directory tb-build || { echo "top: 0 passed, 1 failed"; exit 1; }
-	$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS) --known dv/tests/known_failures.list $(TB_CASES)
+	python3 scripts/case_run.py --jobs $(TB_JOBS) --known dv/tests/known_failures.list \
+	  --times $(TB_BUILD)/case_times --order dv/tests/cases/case_times.list \
+	  $(if $(TB_ONLY),--only $(TB_ONLY)) $(TB_CASE_ARGS) \
+	  --sim "$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS)" $(TB_CASES)

@@ -14,12 +14,20 @@ if [ ${#ids[@]} -eq 0 ]; then
 fi
 
 failed=0
+begin=$(date +%s)
 for id in "${ids[@]}"; do
   work="$build/$id"
   rm -rf "$work"
   mkdir -p "$work/mutant"
   cp -r rtl "$work/rtl"
   cp "$here/$id.sby" "$here"/*.sv "$work/"
+
+  # The job context proofs take their stubs and register list from the RTL
+  if grep -q ctx_stubs.sv "$here/$id.sby" && ! python3 "$here/ctx_gen.py" rtl "$work"; then
+    echo "$id: stubs not written"
+    failed=1
+    continue
+  fi
 
   # Apply the mutant to a renamed copy, so that both versions elaborate together
   if ! python3 - "$table" "$id" "$work" <<'PY'; then
@@ -57,5 +65,6 @@ PY
     failed=1
   fi
 done
+echo "equiv: $(($(date +%s) - begin)) s in all"
 
 exit $failed
