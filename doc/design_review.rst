@@ -49,7 +49,7 @@ First review
    * - A watchdog expiry after 7 of 16 result beats either let the result out or gave two completions.
      - high
      - Once the result is released and its first burst issued, detections are not acted on. A write error is BUS_ERROR.
-     - not yet written (write stall and write SLVERR in the middle of a result)
+     - top-level fault cases ``fault_release_stall`` (write held for three watchdog bounds), ``fault_release_slverr`` (BUS_ERROR, no retry) and ``fault_release_cpl``
    * - Nothing reduced c modulo a smaller p, so every CRT job faulted twice.
      - high
      - Horner's rule over L-word chunks with M(·, R²) and ALU additions.
@@ -65,7 +65,7 @@ First review
    * - One upset tripped a residue and a range check and was counted as two failures, so the job failed without its retry.
      - medium
      - Failures are counted per attempt, not per detection.
-     - not yet written (a directed flip that trips two checks). The retry after a first failed attempt is built and exercised by ``crt_verify`` and the ``fault_*`` cases
+     - top-level fault cases ``fault_two_checks`` (one flip off its residue and out of range: OK with RETRIED, one count), ``fault_range_only`` and ``fault_range_twice``
 
 Second reading
 ==============
@@ -93,7 +93,7 @@ Second reading
    * - A low-class job in flight waits forever for a slot while high-class chains keep winning, and grant waits are not counted.
      - high
      - The priority class applies only when a ring is picked for a free context. Slots and the ALU are granted round robin over the contexts in flight.
-     - top-level fault case ``fault_grant_wait`` (MODEXP) and ``crt_rings_*``
+     - top-level cases ``fault_grant_wait`` (MODEXP), ``priority_slots``, ``priority_alu`` and ``crt_rings_*``
    * - After a block reset nothing scrubs the store, so old keys stay in unused contexts and contexts are reused unscrubbed.
      - high
      - Every context is dirty after reset. All four are scrubbed before the first descriptor fetch, and STATUS.INIT_DONE and IDLE stay low until then.
@@ -112,8 +112,8 @@ Found during the build
      - Covered by
    * - With w = 5 a MODEXP table spanned both banks while window reads used one, so which bank a staging read touched depended on exponent bits.
      - high
-     - Tables sit in one bank. A 65-word MODEXP at w = 5 still spans two (32 entries of 65 words), which is listed as a known issue.
-     - top-level fault cases ``fault_timing_*`` (equal CYCLES for the measured and the background job across exponents)
+     - Tables sit in one bank. A 64-word MODEXP runs a requested w = 5 on the w = 4 table (16 entries).
+     - top-level cases ``fault_timing_*``, ``timing_beside_crt`` and ``timing_beside_2048`` (equal CYCLES for the measured and the background job across exponents), ``modexp_s64_short``
    * - For a one-word modulus with c near 2^(k−1), repeated folding does not settle below 2N in a fixed number of folds.
      - medium
      - Exactly three folds per product, and FOLD_FORM for k < 2 m + 2 (m the bit length of c).
@@ -128,12 +128,16 @@ Found during the build
      - top-level fault case ``fault_lost_row_pe``
    * - A flip in a slot's result buffer after the result's residue was taken is written to the store with fresh ECC, and later residues are taken from the flipped word.
      - high
-     - None yet. A residue of the words the writer reads, compared with the product's T residue, is the proposed fix.
-     - known issue
+     - The check sums the words the store port writes and compares them with the product's kept T residue before the chain is done. A result copy read by the next product is covered through the carried T residue (listed in the README).
+     - array unit case ``readback_flip``; top-level fault case ``fault_result_buffer``
    * - A spurious or dropped beat at element 0 is not checked beat by beat, since the length check counts rows.
      - high
-     - None yet. A beat count per row in each element is the proposed fix.
-     - known issue
+     - Beat counts per row and slot at the wrap entry and at element 0, a LENGTH detection on a mismatch.
+     - array unit cases ``element0_beat_drop`` and ``element0_beat_extra``; top-level fault cases ``fault_wrap_drop`` and ``fault_wrap_extra``
+   * - A flip of the wrap FIFO's read pointer raised a watchdog expiry and the job then never completed, because the flush of one slot does not repair the FIFO that both slots share.
+     - high
+     - The wrap checks its slot counts against its pointers and the waits of queued rows. On a mismatch it empties the FIFO, its descriptor queue and the row in progress, and both slots detect, so both jobs retry.
+     - array unit case ``wrap_pointer_flip``; top-level fault case ``fault_wrap_pointer``
    * - A folded value at or above 2N was reported as a residue failure.
      - low
      - The ALU reports its range detection apart, so it ends as FAULT_RANGE.

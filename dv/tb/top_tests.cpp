@@ -9,16 +9,16 @@
 
 namespace {
 
-// MEMORY LAYOUT
-const uint64_t kSqBase = 0x0000000100000000ull;
-const uint64_t kCqBase = 0x0000000100800000ull;
-const uint64_t kDataBase = 0x0000000200000000ull;
-
-std::string hex(uint64_t value) {
-  char buffer[24];
-  snprintf(buffer, sizeof buffer, "0x%llx", (unsigned long long)value);
-  return buffer;
-}
+using tb::build_crt;
+using tb::crt_spec;
+using tb::CrtSpec;
+using tb::finish;
+using tb::hex;
+using tb::kCqBase;
+using tb::kSqBase;
+using tb::Placer;
+using tb::ring_at;
+using tb::watchdog_bound;
 
 Backpressure backpressure(long level) {
   if (level <= 0) return Backpressure();
@@ -36,41 +36,6 @@ BenchOptions options(const Case& c) {
   o.clear_in_traffic = c.get("clear", 0);
   return o;
 }
-
-// Places operand strings at chosen byte alignments with random gaps.
-class Placer {
- public:
-  Placer(Bench& bench, bool fixed = false) : bench_(bench), next_(kDataBase), fixed_(fixed) {}
-
-  uint64_t place(const std::vector<uint8_t>& bytes, int align) {
-    std::mt19937_64& rng = bench_.rng();
-    // Every string starts a new page at the same offset, so equal jobs move equal beats.
-    if (fixed_) {
-      uint64_t addr = ((next_ + 4095) & ~4095ull) + (align < 0 ? 0 : unsigned(align));
-      bench_.mem().write_bytes(addr, bytes);
-      next_ = addr + bytes.size();
-      return addr;
-    }
-    uint64_t addr = next_ + 16 * (rng() % 8);
-    // sometimes start just below a 4 KB boundary
-    if (rng() % 4 == 0) addr = ((addr + 4095) & ~4095ull) + 4096 - 16 * (1 + rng() % 4);
-    addr = (addr & ~15ull) + (align < 0 ? rng() % 16 : unsigned(align));
-    bench_.mem().write_bytes(addr, bytes);
-    next_ = addr + bytes.size() + 16;
-    return addr;
-  }
-
-  uint64_t reserve(size_t length, int align) {
-    std::vector<uint8_t> junk(length);
-    for (auto& b : junk) b = uint8_t(bench_.rng()());
-    return place(junk, align);
-  }
-
- private:
-  Bench& bench_;
-  uint64_t next_;
-  bool fixed_;
-};
 
 // Random odd modulus of exactly s words, top word nonzero
 BigNum random_modulus(unsigned s, std::mt19937_64& rng, bool full_top) {
@@ -141,71 +106,6 @@ Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec) {
 
 // CRT JOBS
 
-struct CrtSpec {
-  CrtKey key;
-  BigNum c;
-  unsigned window = 5;
-  uint8_t flags = 0;      // R2N, R2P, R2Q
-  unsigned e_bits = 17;
-  unsigned p_words = 0, q_words = 0, s = 0;  // from the key when 0
-  int align = -1;
-  int result_align = -1;
-  bool junk_sizes = false;  // X_BITS and Y_BITS are unused by CRT
-  bool wrong_r2p = false;   // supply R^2 mod p plus one
-};
-
-CrtSpec crt_spec(const CrtKey& key, const BigNum& c, unsigned window, uint8_t flags) {
-  CrtSpec spec;
-  spec.key = key;
-  spec.c = c;
-  spec.window = window;
-  spec.flags = flags;
-  spec.e_bits = std::max(17u, key.e.bit_length());
-  return spec;
-}
-
-Descriptor build_crt(Bench& bench, Placer& placer, const CrtSpec& spec) {
-  std::mt19937_64& rng = bench.rng();
-  const CrtKey& key = spec.key;
-  const unsigned pw = spec.p_words ? spec.p_words : (key.p.bit_length() + 63) / 64;
-  const unsigned qw = spec.q_words ? spec.q_words : (key.q.bit_length() + 63) / 64;
-  const unsigned s = spec.s ? spec.s : (key.n.bit_length() + 63) / 64;
-  Descriptor d;
-  d.set(D_OPCODE, 1, OP_CRT);
-  d.set(D_FLAGS, 1, spec.flags);
-  d.set(D_WINDOW, 1, spec.window);
-  d.set(D_TAG, 4, rng() & 0xffffffff);
-  d.set(D_NWORDS, 2, s);
-  d.set(D_PWORDS, 2, pw);
-  d.set(D_QWORDS, 2, qw);
-  d.set(D_EBITS, 2, spec.e_bits);
-  if (spec.junk_sizes) {
-    d.set(D_XBITS, 2, rng() & 0xffff);
-    d.set(D_YBITS, 2, rng() & 0xffff);
-  }
-  for (unsigned offset = D_PTR_RESULT; offset < 128; offset += 8) d.set(offset, 8, 0x0000000700000000ull + rng() % 0x100000);
-
-  d.set(D_PTR_P, 8, placer.place(key.p.to_be(8ull * pw), spec.align));
-  d.set(D_PTR_Q, 8, placer.place(key.q.to_be(8ull * qw), spec.align));
-  d.set(D_PTR_X, 8, placer.place(key.dp.to_be(8ull * pw), spec.align));
-  d.set(D_PTR_Y, 8, placer.place(key.dq.to_be(8ull * qw), spec.align));
-  d.set(D_PTR_QINV, 8, placer.place(key.qinv.to_be(8ull * pw), spec.align));
-  d.set(D_PTR_N, 8, placer.place(key.n.to_be(8ull * s), spec.align));
-  std::vector<uint8_t> e_bytes = key.e.low_bits(spec.e_bits).to_be((spec.e_bits + 7) / 8);
-  if (spec.e_bits % 8) e_bytes[0] |= uint8_t(0xff << (spec.e_bits % 8));
-  d.set(D_PTR_E, 8, placer.place(e_bytes, spec.align));
-  d.set(D_PTR_A, 8, placer.place(spec.c.to_be(8ull * s), spec.align));
-  if (spec.flags & FLAG_R2N) d.set(D_PTR_R2N, 8, placer.place(r_squared(key.n, s).to_be(8ull * s), spec.align));
-  if (spec.flags & FLAG_R2P) {
-    BigNum r2p = r_squared(key.p, pw);
-    if (spec.wrong_r2p) r2p = BigNum::add(r2p, BigNum(1));
-    d.set(D_PTR_R2P, 8, placer.place(r2p.to_be(8ull * pw), spec.align));
-  }
-  if (spec.flags & FLAG_R2Q) d.set(D_PTR_R2Q, 8, placer.place(r_squared(key.q, qw).to_be(8ull * qw), spec.align));
-  d.set(D_PTR_RESULT, 8, placer.reserve(8ull * s, spec.result_align));
-  return d;
-}
-
 // Key whose halves have the given bit lengths, from the case's generator
 CrtKey key_for(std::mt19937_64& rng, unsigned p_bits, unsigned q_bits, KeyForm form, bool p_above_q,
                const BigNum& e = BigNum(65537)) {
@@ -263,17 +163,6 @@ uint64_t allowance(Bench& bench) {
   return total;
 }
 
-unsigned finish(Bench& bench, bool ran) {
-  if (ran) {
-    bench.check_quiescent();
-    bench.clear_interrupts();
-  }
-  for (const Job& job : bench.jobs()) {
-    if (!job.completed && !job.lost) bench.fail(job.label + ": no completion");
-  }
-  return bench.error_count();
-}
-
 // Runs every job to its completion within the allowance, then the end checks
 unsigned run_and_finish(Bench& bench) { return finish(bench, bench.run_jobs(allowance(bench))); }
 
@@ -290,14 +179,6 @@ void start(Bench& bench, unsigned sq_log2 = 5, unsigned cq_log2 = 5, bool irq_en
 }
 
 BigNum all_ones(unsigned bits) { return BigNum::sub(BigNum::power_of_two(bits), BigNum(1)); }
-
-// Ring r at its own bases, 64 KB apart
-RingSetup ring_at(unsigned ring) {
-  RingSetup setup;
-  setup.sq_base = kSqBase + 0x10000ull * ring;
-  setup.cq_base = kCqBase + 0x10000ull * ring;
-  return setup;
-}
 
 // Rings 0 to count - 1 with their class chosen per ring
 void setup_rings(Bench& bench, unsigned count, const std::function<bool(unsigned)>& high = nullptr) {
@@ -1531,25 +1412,6 @@ unsigned test_cq_error(const Case& c) {
 
 
 // WATCHDOG
-
-// Watchdog bound of a MODEXP or MODMUL job, from the architecture note
-uint64_t watchdog_bound(const Descriptor& d) {
-  const uint64_t s = d.n_words(), length = s + 1;
-  const uint64_t alu_operations = 5;
-  uint64_t doublings = 0;
-  if (!(d.flags() & FLAG_R2N)) {
-    uint64_t odd = length;
-    while (!(odd & 1)) odd >>= 1;
-    doublings = 128 + odd + 1;
-  }
-  // loads count L words for N, A, B and R², as in the schedule
-  uint64_t words = 2 * length + s;
-  if (d.opcode() == OP_MODEXP) words += (d.x_bits() + 63) / 64;
-  if (d.opcode() == OP_MODMUL) words += length;
-  if (d.flags() & FLAG_R2N) words += length;
-  return uint64_t(schedule_products(d)) * length * (length + 73) + (alu_operations + doublings) * (32 * length + 256) +
-         512 + 4 * words + 4096;
-}
 
 // One operand read of a MODEXP is held back far past the job's watchdog bound
 // with WD_ALLOW at 0. The expiry restarts the job with a new load. When the

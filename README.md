@@ -38,8 +38,9 @@ the verification plan in `doc/test_plan.rst`. Software uses
 - All four job types: MODEXP (A^X mod N), CRT (RSA private operation from p, q,
   dp, dq and qinv, verified as s^e = c mod N before release), MULTIEXP
   (A^X·B^Y mod N by the simultaneous two-base method) and MODMUL, for moduli of
-  1 to 64 words, CRT halves of 1 to 32 words, window widths 1 to 5, and every R²
-  supplied or computed by the block.
+  1 to 64 words, CRT halves of 1 to 32 words, window widths 1 to 5 (a 64-word
+  MODEXP runs w = 5 on the w = 4 table, so that its table stays in one bank),
+  and every R² supplied or computed by the block.
 - Folding mode (FOLD) for MODEXP, MULTIEXP and MODMUL with N = 2^k − c, c below
   2^32, exactly three folds per product on the ALU, and FOLD_FORM for the moduli
   that the interface note excludes.
@@ -63,35 +64,48 @@ the verification plan in `doc/test_plan.rst`. Software uses
   flush by slot tag. Slot buffers and the wrap FIFO sit on `fakeregfile_128x64`
   register files, and the RAM wrappers refuse any flop memory above 4,096 bits.
 - Detection and recovery: residue check mod 2^16 − 1 and range check of every
-  Montgomery product, an independent row counter per slot, residue and range
-  checks of the ALU's results, CRT verification, SECDED, per-context watchdogs
-  with a closed-form bound, retry once from the stored operands (or with a new
-  load), fault status and scrub after a second failure, fault counters and the
-  FAULT interrupt.
+  Montgomery product, a read-back residue of every result word written to the
+  store, beat counts per row at the wrap entry and at element 0, a consistency
+  check of the wrap FIFO that empties it and retries both slots' jobs, an
+  independent row counter per slot, residue and range checks of the ALU's
+  results, CRT verification, SECDED, per-context watchdogs with a closed-form
+  bound, retry once from the stored operands (or with a new load), fault status
+  and scrub after a second failure, fault counters and the FAULT interrupt.
 
 ## Build and test
 
 The tests need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-g++ and OpenSSL's libcrypto headers (Debian `libssl-dev`).
+g++, ccache and OpenSSL's libcrypto headers (Debian `libssl-dev`).
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds (`NUM_PE` 8 and 2) |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | array unit test (`test-array`), ALU unit test (`test-alu`), top-level tests (`test-top`) and the short fault campaign (`test-faults`) |
+| `make test` | array unit test (`test-array`), ALU unit test (`test-alu`), top-level tests (`test-top`) and the short fault campaign (`test-faults`), on coverage-instrumented models |
+| `make coverage` | merges the coverage files that `make test` wrote and checks lines, branches and cover points against 90 % and `dv/cov/exclusions.tsv` |
+| `make test-top TB_ONLY=modexp_s1,abort` | chosen top-level cases; the cases run one simulator process each, `TB_JOBS` at a time (default: the core count) |
 | `make test-top TOP_SET=full` | the longer top-level regression |
+| `make regress` | the 2,000-job acceptance regression (`dv/tests/cases/regress.list`, outside CI, about 2.5 hours on one core) |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make equiv` | proofs of the mutants marked equivalent |
-| `make mutants` | every killed mutant applied to a copy of the tree and run against its test |
+| `make mutants` | `make equiv`, then every killed mutant applied to a copy of the tree, built, and run against its catching case |
 | `make faults` | the 10,000-flip fault campaign (outside CI, several hours) |
 | `make synth` | the whole design through Yosys to ASAP7 cells and OpenSTA at the slow corner, 575 MHz |
 | `make synth-unit UNIT=<module>` | the same for one unit |
 
+Set `COVERAGE=0` for plain models, which build faster. Verilator builds use
+ccache when it is installed, so a mutant rebuild takes about a minute.
+
 The CI command is `bash .ci/run`, which installs the packages and runs
-`make lint elab`, `make test`, `make formal` and `make mutants`. The mutant
-table is `dv/mutants/mutants.tsv`. Its lines were drawn with shuf by
-`scripts/mutant_draw.py`. A row leaves the table only when its line is gone from
-the RTL, and later draws only add rows.
+`make lint`, `make elab`, `make test`, `make coverage`, `make formal`,
+`make equiv` and the mutant runs, printing the wall time of each step. The
+mutant table is `dv/mutants/mutants.tsv`, with each row's catching case and
+time-out. Its lines were drawn with shuf by `scripts/mutant_draw.py`. A row
+leaves the table only when its line is gone from the RTL, and later draws only
+add rows. After RTL edits, `scripts/mutant_lines.py` moves the rows' line
+numbers to where their text now stands. The runner first checks every catching
+case on an unmutated copy. A time-out, a build error or a simulator crash is
+never a kill.
 
 Proofs in `make formal`:
 
@@ -110,19 +124,21 @@ Figures from this machine. Each names the make target that measured it.
 | --- | --- | --- | --- |
 | Row-to-row skew D, one chain alone (`NUM_PE` 8) | 4.00 cycles per row plus 2.33 cycles per product | 4 | `make test-array` |
 | Cycles per product, one chain alone, L = 17 / 33 / 65 | 70.5 / 138.5 / 526.0 | 72 / 140.1 / 532.1 | `make test-array` |
-| Array busy, two interleaved 17-word chains (steady state / whole run) | 96.98 % / 92.5 % | 96.5 % | `make test-array` |
-| Array busy, two interleaved 33-word chains (steady state / whole run) | 99.36 % / 97.3 % | 99.3 % | `make test-array` |
+| Array busy, two interleaved 17-word chains (steady state / whole run) | 96.98 % / 92.37 % | 96.5 % | `make test-array` |
+| Array busy, two interleaved 33-word chains (steady state / whole run) | 99.36 % / 97.23 % | 99.3 % | `make test-array` |
 | Array busy, a 33-word chain beside a 17-word chain (steady state) | 98.17 % | | `make test-array` |
-| RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 105,819 / 122,354 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
-| RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 705,096 / 738,685 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
-| Array busy, four rings full of RSA-2048 CRT jobs | 87.1 % | 85 % | `make test-top TOP_SET=full` (`crt_rings_2048_same`), on an earlier merge, not repeated on the final RTL |
-| Timing equality (every opcode and FOLD, exponents 1, all ones and random) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 74 passed, 0 failed, 2 listed known failures (`crt_target_2048`, `fault_last_row`) | | `make test-top` |
-| Array unit test (`NUM_PE` 8 and 2, checker self-test) | 62 passed, 0 failed | | `make test-array` |
+| RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 101,850 / 118,323 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
+| RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 703,388 / 736,739 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
+| Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 93.3 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same`, on RTL before the sequencer's last CRT changes |
+| Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
+| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL | all | `make regress`, on RTL before the sequencer's last CRT changes, in two processes |
+| Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
+| Array unit test (`NUM_PE` 8 and 2, checker self-test) | 72 passed, 0 failed | | `make test-array` |
 | ALU unit test | 19 passed, 0 failed | | `make test-alu` |
+| Short fault campaign (40 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 41 passed, 0 failed, 6 of 6 result-changing flips caught | 99.9 % | `make test-faults` |
+| Fault campaign, first 800 flips of seed merlin | 28 of 28 result-changing flips caught, none escaped | 99.9 % of 10,000 | `make faults FAULTS_FLIPS=800`, on an earlier merge |
 | Proofs | 4 of 4 pass | | `make formal` |
-| Fault campaign, first 800 flips of seed merlin | 28 of 28 result-changing flips caught, none escaped | 99.9 % of 10,000 | `make faults FAULTS_FLIPS=800` |
-| Mutants (30 rows) | 20 killed, 4 proved equivalent, 2 waived, 3 survived, 1 not yet decided | 30 caught or proved, at most 2 waived | `make mutants`, `make equiv` |
+| Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
 
 The steady-state busy fraction is taken between two runs that differ only in
 their number of products, so it leaves out the first fill and the last write,
@@ -135,89 +151,85 @@ synthesized alone with its ports constrained by `syn/constraints.sdc`
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
-| `ozp_mont_pe` (eight in the array) | 106,333 | | +63.3 |
-| `ozp_mont_check` (two in the array) | 7,217 | | +352.3 |
-| `ozp_mont_slot` (two in the array) | 13,869 | 11 | +244.2 |
-| `ozp_mont_wrap` | 8,906 | 6 | +63.3 |
+| `ozp_mont_pe` (eight in the array) | 103,855 | | +73.5 |
+| `ozp_mont_check` (two in the array) | 7,860 | | +347.2 |
+| `ozp_mont_slot` (two in the array) | 14,616 | 11 | +219.2 |
+| `ozp_mont_wrap` | 9,272 | 6 | +166.2 |
 | `ozp_aux_alu` | 38,138 | 2 | +93.1 |
-| `ozp_exp_seq` | 66,956 | | −154.2 |
+| `ozp_exp_seq` | 69,565 | | +81.9 |
 | `ozp_fault_mgr` | 3,138 | | +209.4 |
 | `ozp_regs` | 10,393 | | +414.7 |
 | `ozp_dma` | 43,726 | | +133.8 |
 | `ozp_opstore` | 10,556 | 16 | +225.1 |
 | `ozp_ring_mgr` | 12,066 | | +140.0 |
 
-
-`make synth` of the whole design at `NUM_PE` 8 ran once, on the RTL of the
-register-file mapping before the array, check and ALU pipelining landed:
-903,915 cells, 46 macros (30 `fakeregfile_128x64`, 16 `fakeram7_2048x39`), one
-processing element about 87,300 cells, worst slack −890.5 ps (3,625 failing
-endpoints), in 129 minutes. It has not been repeated on the current RTL.
+`make synth` of the whole design at `NUM_PE` 8 last ran on the RTL before the
+multiplier recoding, the array's new checks, the sequencer's register stages
+and the registered busy count: 1,078,279 cells, 46 macros (30
+`fakeregfile_128x64`, 16 `fakeram7_2048x39`), 106,233 to 106,339 cells per
+processing element, worst slack −711.6 ps, in about 2 hours. Its failing paths
+and what became of them are in the known issues.
 
 ## Known issues
 
-- The RSA-2048 CRT target is missed: 105,819 cycles with R² supplied against
+- The RSA-2048 CRT target is missed: 101,850 cycles with R² supplied against
   100,000 (`crt_target_2048`, listed in `dv/tests/known_failures.list`). The
-  two exponent chains would fill the array in about 90,700 cycles. The rest is
-  the loads, the Horner reductions, Garner, the verification (about 4,800
-  cycles) and the product boundaries that do not chain.
-- The RSA-4096 CRT target is missed: 705,096 cycles with R² supplied against
+  exponent chains alone take 93,871 cycles (the budget's 90,900 assumes no
+  product boundary), the verification 4,879.
+- The RSA-4096 CRT target is missed: 703,388 cycles with R² supplied against
   700,000 (`crt_target_4096` in the regression, listed).
-- With R² absent the CRT jobs take 122,354 and 738,685 cycles. The plan
+- With R² absent the CRT jobs take 118,323 and 736,739 cycles. The plan
   expects this to miss, because R² mod p, q and N cost thousands of cycles.
-- `ozp_exp_seq` misses 575 MHz in `make synth-unit` by 154 ps: the closing sum
-  of the watchdog bound (from the length registers through the chain and word
-  counts into `total_reg`) and the CRT step into the chain engines' command
-  queues. Both need a register stage.
-- `make synth` of the whole design has run once, on RTL before the array, check
-  and ALU pipelining landed, with −890.5 ps worst slack. It has not been
-  repeated on the current RTL (129 minutes a run). That run also showed a path
-  across units, from the ALU's operation register through the store port's
-  ready to the DMA's beat queue, at −580 ps, which is not fixed.
-- A flip in a slot's result buffer after the product's residue was taken is not
-  caught: the store write encodes the flipped word with fresh ECC and later
-  residues are taken from it. A residue of the words the writer reads is the
-  planned fix.
-- A spurious or dropped beat at element 0 is not checked beat by beat (the
-  length check counts rows). An earlier build let a flip of the wrap output's
-  valid bit release a wrong result with OK. It has not been seen on the current
-  RTL, but nothing rules it out.
-- A flip of the wrap FIFO's read pointer raised a watchdog expiry and the job
-  then never completed (campaign flip 375 of seed harrier on an earlier merge):
-  the flush of one slot does not repair the FIFO that both slots share.
-- The 10,000-flip campaign (`make faults`) has not been run in full (about 5.5
-  hours). Its first 800 flips caught all 28 result-changing flips. The CI subset
-  (`make test-faults`, 200 flips) sees one result-changing flip, takes about 5
-  minutes, and covers MODEXP and MODMUL only.
-- MODEXP with s = 64 and w = 5 still keeps its 32-entry table in two banks, so
-  which bank a table read touches depends on the top window bit. The timing
-  tests beside a background job (`fault_timing_s64`) show equal counts, but
-  store arbitration is not proved unable to expose it. With w = 1 the table
-  staging slack is one product, which a worst-case stage load can exceed.
+- `make synth` of the whole design misses 575 MHz. On the RTL it last ran on:
+  the busy count (−711.6 ps, registered since, not re-run), a path across
+  units from the ALU's word register through the store port's ready to the
+  DMA's beat FIFOs (−523.6 ps, not fixed), the sequencer's watchdog bound
+  (−256.3 ps, registered since and +81.9 ps in `make synth-unit`, not re-run at
+  the top) and the ALU's word register to its pass register (−275.5 ps in the
+  whole design against +93.1 ps alone, not fixed). The run takes about two
+  hours and has not been repeated on the current RTL.
+- A result copy read by the next product is covered by that product's residue
+  check through the carried T residue, not by a read-back of the words read.
+  A flip there escapes only when the other operand's residue is 0 mod
+  2^16 − 1. No test covers it.
+- A flip of a wrap FIFO entry's slot tag is caught only later, by the counts
+  or a beat count, as there is no parity per entry.
+- A flip of an element's result-row flag on a product's last row
+  (`fault_last_row`) is caught only by the watchdog (396,918 cycles against
+  16,088 for a clean job), then the retry completes OK. A beat dropped at the
+  wrap (`fault_wrap_drop`) is likewise caught only by the watchdog.
+- Since the read-back and FIFO checks landed, a fault can raise more than one
+  detection pulse per product. The fault manager acts on the first, but the
+  residue counter counts every pulse. No top-level case checks counter values
+  under these faults.
+- Each written product waits 3 more cycles before it counts as written (the
+  read-back compare), which lowers the whole-run busy fraction slightly.
+- No case reaches an ALU residue or range detection at the top level (the
+  injection module has no ALU register), and `fault_length_check` switches all
+  assertions off around its flip, which also stops its cover point.
+  `make coverage` lists these cover points as missed.
+- The 10,000-flip campaign (`make faults`) has not been run in full. The CI
+  subset (`make test-faults`, 40 flips) took 3 min 17 s on a loaded machine
+  against a 3-minute aim.
+- With w = 1 a table entry's A-stage staging slack is one product, which a
+  worst-case store load can exceed.
+- The parallel Horner reductions of a CRT job need the second chain slot, so
+  they can wait for another context's chain.
+- A CRT job whose m_q spans more than one chunk of p takes a separate Garner
+  chain that no test is known to reach.
 - FOLD jobs are limited by the ALU: a FOLD takes 11 L + 67 cycles, about three
-  times an L = 33 product.
-- The fault case `fault_last_row` flips a result-row flag that the reworked
-  element no longer reads at that point, so the flip is masked (the result is
-  right) and the case fails for want of a detection. It needs a new aim and is
-  listed in `dv/tests/known_failures.list`.
-- One flip that trips two checks in one attempt has no directed test (review
-  row). A corrected store error not setting INT_STATUS.FAULT is specified but
-  not checked by a test.
-- Mutant survivors without a test or proof yet: M35 (an element takes a row
-  whose parameters are missing as live), and M33 and M34 (reset values of
-  sequencer registers that every job overwrites before reading them, so likely
-  equivalent), whose top-level runs passed the runner's 15-minute limit on a
-  loaded machine. M03 and M07 are the two waivers.
-  M37, drawn with the other new rows, had not finished its run, so the
-  runner skips it until its status is set.
+  times an L = 33 product. Back-to-back ALU operations cost about 210 cycles
+  each, because the ALU cannot start for about 130 cycles after one that writes
+  a result.
+- The four-ring busy figure and the 2,000-job regression ran on RTL before the
+  sequencer's last CRT changes, and the regression ran as two processes rather
+  than one `make regress`.
 - The `fakeregfile_128x64` read of a word written in the same cycle and its
   output hold between reads are assumed (old word, hold). The macro's Liberty
   and LEF do not state them.
-- Top-level simulation is slow (about 2,000 cycles a second), mostly in the
-  element's carry-save trees, so `make mutants` rebuilds take several minutes
-  each and CI takes most of an hour on eight cores.
-- Repeated code still to fold: the miters of M21 and M22, `ozp_mul64` and
-  `ozp_mul64_lo`, and parts of the top-level and fault tests.
-- Not built yet: `make pnr` (layout at `NUM_PE` 2), `make coverage`, the
-  2,000-job acceptance regression, and a proof that every fetched descriptor
-  completes (liveness).
+- CI on a two-core machine is estimated at about 75 minutes against the
+  half-hour aim (the top-level cases about 20 minutes and the mutant runs about
+  30 of it, the coverage build about 3). The estimate is pieced together from
+  separate timings on a loaded machine.
+- Not built yet: `make pnr` (layout at `NUM_PE` 2) and a proof that every
+  fetched descriptor completes (liveness).
