@@ -111,6 +111,19 @@ def plan_points(path):
     return names
 
 
+def read_known(path):
+    """Cover points listed as known misses (suite cov), each with its reason."""
+    known = {}
+    with open(path) as listing:
+        for line in listing:
+            fields = line.split("#")[0].split(None, 3)
+            if len(fields) >= 3 and fields[0] == "cov":
+                if len(fields) < 4:
+                    raise Failure(f"{path}: cover point {fields[2]} is listed without a reason")
+                known[fields[2]] = fields[3].strip()
+    return known
+
+
 def read_dat(path):
     """User points as (label, hierarchy, count), and branch points per source file
     as {(line, column, arm): count} summed over instances."""
@@ -214,6 +227,8 @@ def main():
     parser.add_argument("--dat", required=True, help="merged Verilator coverage file")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.tsv")
     parser.add_argument("--plan", default="doc/test_plan.rst")
+    parser.add_argument("--known", default="dv/tests/known_failures.list",
+                        help="listed known issues; rows of suite cov name cover points missed today")
     parser.add_argument("--bench", action="append", default=[],
                         help="NAME=PREFIX, the .info and .dat files of one testbench, printed for information")
     parser.add_argument("--threshold", type=float, default=90.0)
@@ -228,6 +243,7 @@ def main():
         excluded, errors = read_exclusions(args.exclusions, files)
         failures += errors
         listed = plan_points(args.plan)
+        known = read_known(args.known)
         user, branches = read_dat(args.dat)
         add_branches(files, branches)
     except (Failure, OSError) as error:
@@ -292,8 +308,12 @@ def main():
         print(f"cover {name}: {state}, {hits} hits, {len(instances) - len(cold)}/{len(instances)} instances")
         for hierarchy in cold:
             print(f"  never hit: {hierarchy}")
-        if cold:
+        if cold and name in known:
+            print(f"KNOWN cover point {name} missed: {known[name]}")
+        elif cold:
             failures.append(f"cover point {name} missed")
+        elif name in known:
+            print(f"known issue {name} now passes")
     for label in labels:
         if label.startswith("cp_") and label not in listed:
             failures.append(f"cover point {label} is not listed in the test plan")
