@@ -538,7 +538,7 @@ int campaign(const Options& options) {
   // The same bit of a register that every row passes through, flipped in
   // every cycle of the first job's span, must be detected or change the
   // result. Otherwise flips do not reach the design.
-  for (const char* name : {"pe0.word_reg", "pe0.u_ab.sum_reg", "pe0.high3_reg", "wrap.out_b_reg"}) {
+  for (const char* name : {"pe0.word_reg", "pe0.u_ab.sum_lo_reg", "pe0.high3_reg", "wrap.out_b_reg"}) {
     int point = -1;
     for (size_t i = 0; i < g_points.size(); i++) {
       if (g_points[i].name == name) point = int(i);

@@ -22,7 +22,7 @@ module ozp_flip_inject #(
   localparam CL_STORE = 4;
 
   // Point numbering
-  localparam PE_REGS = 34;
+  localparam PE_REGS = 40;
   localparam SLOT_REGS = 27;
   localparam SLOT_MEMS = 11;
   localparam WRAP_REGS = 12;
@@ -148,9 +148,9 @@ module ozp_flip_inject #(
       `OZP_FLIP_REG(B + 16, CL_ARRAY, ozp_pka.u_mont_array.g_pe[pe].u_pe.after_first_reg, $sformatf("pe%0d.after_first_reg", pe))
       // carry-save and sum registers
       `OZP_FLIP_REG(B + 17, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.ab_low3_reg, $sformatf("pe%0d.ab_low3_reg", pe))
-      `OZP_FLIP_REG(B + 18, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.sum_reg, $sformatf("pe%0d.u_ab.sum_reg", pe))
-      `OZP_FLIP_REG(B + 19, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.carry_reg, $sformatf("pe%0d.u_ab.carry_reg", pe))
-      `OZP_FLIP_REG(B + 20, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.sum_reg, $sformatf("pe%0d.u_qn.sum_reg", pe))
+      `OZP_FLIP_REG(B + 18, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.sum_lo_reg, $sformatf("pe%0d.u_ab.sum_lo_reg", pe))
+      `OZP_FLIP_REG(B + 19, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.carry_lo_reg, $sformatf("pe%0d.u_ab.carry_lo_reg", pe))
+      `OZP_FLIP_REG(B + 20, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.sum_lo_reg, $sformatf("pe%0d.u_qn.sum_lo_reg", pe))
       `OZP_FLIP_REG(B + 21, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.high3_reg, $sformatf("pe%0d.high3_reg", pe))
       `OZP_FLIP_REG(B + 22, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.high_prev_reg, $sformatf("pe%0d.high_prev_reg", pe))
       `OZP_FLIP_REG(B + 23, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.carry_u_reg, $sformatf("pe%0d.carry_u_reg", pe))
@@ -158,12 +158,18 @@ module ozp_flip_inject #(
       `OZP_FLIP_REG(B + 25, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.qn_high_reg, $sformatf("pe%0d.qn_high_reg", pe))
       `OZP_FLIP_REG(B + 26, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.col_carry_reg, $sformatf("pe%0d.col_carry_reg", pe))
       `OZP_FLIP_REG(B + 27, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.word_reg, $sformatf("pe%0d.word_reg", pe))
-      `OZP_FLIP_REG(B + 28, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.carry_reg, $sformatf("pe%0d.u_qn.carry_reg", pe))
-      `OZP_FLIP_REG(B + 29, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.sum_reg, $sformatf("pe%0d.u_quot.sum_reg", pe))
-      `OZP_FLIP_REG(B + 30, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.carry_reg, $sformatf("pe%0d.u_quot.carry_reg", pe))
+      `OZP_FLIP_REG(B + 28, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.carry_lo_reg, $sformatf("pe%0d.u_qn.carry_lo_reg", pe))
+      `OZP_FLIP_REG(B + 29, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.sum_lo_reg, $sformatf("pe%0d.u_quot.sum_lo_reg", pe))
+      `OZP_FLIP_REG(B + 30, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.carry_lo_reg, $sformatf("pe%0d.u_quot.carry_lo_reg", pe))
       `OZP_FLIP_REG(B + 31, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.t3_reg, $sformatf("pe%0d.t3_reg", pe))
       `OZP_FLIP_REG(B + 32, CL_ARRAY, ozp_pka.u_mont_array.g_pe[pe].u_pe.np1_reg, $sformatf("pe%0d.np1_reg", pe))
       `OZP_FLIP_REG(B + 33, CL_ARRAY, ozp_pka.u_mont_array.g_pe[pe].u_pe.np2_reg, $sformatf("pe%0d.np2_reg", pe))
+      `OZP_FLIP_REG(B + 34, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.g_full.sum_hi_reg, $sformatf("pe%0d.u_ab.sum_hi_reg", pe))
+      `OZP_FLIP_REG(B + 35, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.g_full.carry_hi_reg, $sformatf("pe%0d.u_ab.carry_hi_reg", pe))
+      `OZP_FLIP_REG(B + 36, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.g_full.sum_hi_reg, $sformatf("pe%0d.u_qn.sum_hi_reg", pe))
+      `OZP_FLIP_REG(B + 37, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.g_full.carry_hi_reg, $sformatf("pe%0d.u_qn.carry_hi_reg", pe))
+      `OZP_FLIP_REG(B + 38, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.g_full.sum_hi_reg, $sformatf("pe%0d.u_quot.sum_hi_reg", pe))
+      `OZP_FLIP_REG(B + 39, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.g_full.carry_hi_reg, $sformatf("pe%0d.u_quot.carry_hi_reg", pe))
     end
   endgenerate
 

@@ -128,8 +128,8 @@ Figures from this machine. Each names the make target that measured it.
 | Array busy, two interleaved 33-word chains (steady state / whole run) | 99.36 % / 97.23 % | 99.3 % | `make test-array` |
 | Array busy, a 33-word chain beside a 17-word chain (steady state) | 98.17 % | | `make test-array` |
 | RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 101,850 / 118,323 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
-| RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 703,388 / 736,739 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
-| Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 93.3 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same`, on RTL before the sequencer's last CRT changes |
+| RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 703,415 / 736,775 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
+| Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 94.2 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL | all | `make regress`, on RTL before the sequencer's last CRT changes, in two processes |
 | Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
@@ -176,9 +176,9 @@ and what became of them are in the known issues.
   100,000 (`crt_target_2048`, listed in `dv/tests/known_failures.list`). The
   exponent chains alone take 93,871 cycles (the budget's 90,900 assumes no
   product boundary), the verification 4,879.
-- The RSA-4096 CRT target is missed: 703,388 cycles with R² supplied against
+- The RSA-4096 CRT target is missed: 703,415 cycles with R² supplied against
   700,000 (`crt_target_4096` in the regression, listed).
-- With R² absent the CRT jobs take 118,323 and 736,739 cycles. The plan
+- With R² absent the CRT jobs take 118,323 and 736,775 cycles. The plan
   expects this to miss, because R² mod p, q and N cost thousands of cycles.
 - `make synth` of the whole design misses 575 MHz. On the RTL it last ran on:
   the busy count (−711.6 ps, registered since, not re-run), a path across
@@ -221,9 +221,6 @@ and what became of them are in the known issues.
   times an L = 33 product. Back-to-back ALU operations cost about 210 cycles
   each, because the ALU cannot start for about 130 cycles after one that writes
   a result.
-- The four-ring busy figure and the 2,000-job regression ran on RTL before the
-  sequencer's last CRT changes, and the regression ran as two processes rather
-  than one `make regress`.
 - The `fakeregfile_128x64` read of a word written in the same cycle and its
   output hold between reads are assumed (old word, hold). The macro's Liberty
   and LEF do not state them.
