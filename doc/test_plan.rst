@@ -313,6 +313,10 @@ Injection points
      - a word of ``g_slot[i].u_slot.u_result_high`` or ``u_result_low``, polled with ``wr_read`` and ``wr_idx_reg``
      - 64
      - ``fault_result_buffer``
+   * - 30
+     - ``u_aux_alu.sa_r1_reg`` (the ALU's first adder result, outside the array), polled with ``sa_valid_reg``, ``op_reg`` and ``ctx_reg``
+     - 64
+     - ``fault_alu_once``, ``fault_alu_twice``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -397,6 +401,12 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_wrap_pointer``
      - bit 4 of the wrap FIFO read pointer flipped 2,000 cycles after the hand-off, with a MODEXP on a second ring
      - one detection count per failed attempt, OK with RETRIED for the job and for the other ring's job if its chain was caught too, CNT_RETRY equal to the RETRIED completions, no hang
+   * - ``fault_alu_once``
+     - bit 5 of the ALU's first adder result in the first word of the FOLD of a two-word FOLD MODMUL. The word's input residue is already taken, and the word is the copy of X that the fold runs on
+     - one ALU detection with the range flag clear and no array detection, CNT_RESIDUE 1 and no other detection count, OK with RETRIED and the model's result, CNT_RETRY 1
+   * - ``fault_alu_twice``
+     - the flip of ``fault_alu_once`` in both attempts
+     - an ALU residue detection in each attempt, FAULT_RESIDUE with RETRIED, CNT_RESIDUE 2, CNT_RETRY 1, no result byte written, then every store word, slot buffer, the ALU working buffer and the DMA staging buffer zero
 
 The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
 ring 0, so that the staging buffer has held and dropped a result before the
@@ -434,7 +444,7 @@ Detections by phase
      - not reached (c)
      - not reached (d)
    * - Exponentiation
-     - ``fault_crt_exp``, ``fault_residue*``, ``fault_wrap_*``, ``fault_two_checks``
+     - ``fault_crt_exp``, ``fault_residue*``, ``fault_wrap_*``, ``fault_two_checks``, ``fault_alu_*`` (ALU)
      - ``fault_range_only`` (b)
      - not applicable
      - ``fault_ecc_exp``, ``fault_ecc_double``
@@ -464,10 +474,12 @@ Detections by phase
      - not applicable
      - ``fault_release_cpl``
 
-* (a) No product runs while the operands load. The ALU's own residue check
-  covers its results, but no ALU register is an injection point yet, so ALU
-  detections (Garner's FINSUB, MODSUB and MODADD, and FOLD's range check) are
-  not provoked by any case.
+* (a) No product runs while the operands load, and the ALU operations of the
+  checks (CHECK, CMP, NPRIME) write no checked result. The ALU's residue check
+  is provoked only in the FOLD of a FOLD MODMUL (``fault_alu_*``). Garner's
+  FINSUB, MODSUB and MODADD and FOLD's range check are not aimed yet. Note that
+  ``sa_r1_reg`` in a FINSUB holds X − M, which is written only when X ≥ M, so
+  a flip there is masked whenever FINSUB keeps X.
 * (b) A range detection alone needs the top result word on the element that
   runs a product's last row. That is element 1 for every product at L = 2, so
   the range cases use a one-word MODEXP, whose products are all table and

@@ -58,9 +58,12 @@ module ozp_fault_inject #(
   //  28, 29 g_slot[i].u_slot.u_result_high or u_result_low     64   result buffer word, polled with
   //         wr_read in bit 0 of the low word and wr_idx_reg in the high word. The mask's
   //         high word gives the word address, plus 256 for u_result_low.
-  localparam NUM_POINT = 30;
+  //  30     u_aux_alu.sa_r1_reg                                64   ALU first adder result, polled
+  //         with sa_valid_reg in bit 0, op_reg in bits 8 to 15 and ctx_reg in bits 16 to 23
+  localparam NUM_POINT = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
+  localparam ALU_SUM = 30;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -129,7 +132,8 @@ module ozp_fault_inject #(
         if (ded_ctx[ctx]) ozp_fault_event(EV_DED, ctx, 0, 0);
         if (fm_stop[ctx]) ozp_fault_event(EV_STOP, ctx, 0, 0);
       end
-      if (ozp_pka.alu_rsp_det) ozp_fault_event(EV_ALU_DET, 0, 0, 0);
+      if (ozp_pka.alu_rsp_valid && ozp_pka.alu_rsp_det)
+        ozp_fault_event(EV_ALU_DET, int'(ozp_pka.alu_rsp_ctx), int'(ozp_pka.alu_rsp_det_range), 0);
       for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
         if (ozp_pka.seq_det_verify[ctx]) ozp_fault_event(EV_VERIFY, ctx, 0, 0);
       end
@@ -237,6 +241,11 @@ module ozp_fault_inject #(
         29: begin
           value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_read);
           value_hi = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_idx_reg);
+        end
+        ALU_SUM: begin
+          value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
+          value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
+          value_lo[16+:8] = 8'(ozp_pka.u_aux_alu.ctx_reg);
         end
         ALL_RESULT_ROWS: begin
           value_lo[0+:8] = {1'b0, ozp_pka.u_mont_array.g_pe[0].u_pe.row1_reg};
@@ -413,6 +422,10 @@ module ozp_fault_inject #(
           force ozp_pka.u_mont_array.u_wrap.rd_ptr_reg =
               ozp_pka.u_mont_array.u_wrap.rd_ptr_reg ^ mask_lo[$bits(ozp_pka.u_mont_array.u_wrap.rd_ptr_reg)-1:0];
           release ozp_pka.u_mont_array.u_wrap.rd_ptr_reg;
+        end
+        if (point == ALU_SUM) begin
+          force ozp_pka.u_aux_alu.sa_r1_reg = ozp_pka.u_aux_alu.sa_r1_reg ^ mask_lo;
+          release ozp_pka.u_aux_alu.sa_r1_reg;
         end
         if (point == RESULT_BUFFER || point == RESULT_BUFFER + 1) begin
           buffer_flip(point - RESULT_BUFFER, int'(mask_hi), mask_lo);

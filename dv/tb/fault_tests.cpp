@@ -61,6 +61,7 @@ enum Point : int {
   P_WRAP_VALID = 26,
   P_WRAP_READ_POINTER = 27,
   P_RESULT_BUFFER = 28,
+  P_ALU_SUM = 30,
 };
 
 enum EventKind : int {
@@ -351,6 +352,7 @@ struct JobSpec {
   unsigned window = 4;
   unsigned x_bits = 64;
   bool r2n = true;
+  uint8_t flags = 0;
   BigNum n, a, b, x;
 };
 
@@ -379,7 +381,7 @@ JobSpec modexp_spec(std::mt19937_64& rng, unsigned s, unsigned window, unsigned 
 Descriptor build(Bench& bench, Placer& placer, const JobSpec& spec, uint32_t tag) {
   Descriptor d;
   d.set(D_OPCODE, 1, spec.opcode);
-  d.set(D_FLAGS, 1, spec.r2n ? FLAG_R2N : 0);
+  d.set(D_FLAGS, 1, spec.flags | (spec.r2n ? FLAG_R2N : 0));
   d.set(D_WINDOW, 1, spec.window);
   d.set(D_TAG, 4, tag);
   d.set(D_NWORDS, 2, spec.s);
@@ -1379,6 +1381,18 @@ FlipJobs setup_flip_case(const Case& c, Bench& bench) {
     d = tb::build_crt(bench, crt_placer, spec);
     d.set(D_TAG, 4, kTargetTag);
     bench.mem().write_bytes(d.ptr(D_PTR_RESULT), std::vector<uint8_t>(8ull * d.n_words(), kResultFill));
+  } else if (c.text("job", "modexp") == "foldmul") {
+    // FOLD MODMUL: one plain product, one FOLD and a FINSUB
+    const unsigned s = unsigned(c.get("s", 2));
+    JobSpec spec = modexp_spec(rng, s, 1, 8);
+    spec.opcode = OP_MODMUL;
+    spec.flags = FLAG_FOLD;
+    spec.r2n = false;
+    const uint64_t fold_c = (rng() & 0x7fffffffull) | 1;
+    spec.n = BigNum::sub(BigNum::power_of_two(64 * s), BigNum(fold_c));
+    spec.a = BigNum::random_below(spec.n, rng);
+    spec.b = BigNum::random_below(spec.n, rng);
+    d = build(bench, placer, spec, kTargetTag);
   } else {
     JobSpec spec = modexp_spec(rng, unsigned(c.get("s", 8)), unsigned(c.get("w", 5)), unsigned(c.get("xbits", 64)));
     d = build(bench, placer, spec, kTargetTag);
@@ -1652,6 +1666,7 @@ unsigned test_flip(const Case& c) {
   hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
     if (ctx < 0 || bench.cycle() < arm_from || attempt > attempts || (flipped == count && attempt == attempts)) return -1;
     if (flipped == count) return -1;
+    if (base_point == P_ALU_SUM) return base_point;
     const int slot = slot_of(ctx, slot_ctx, slot_free);
     if (slot < 0) return -1;
     return per_slot ? base_point + slot : base_point;
@@ -1676,6 +1691,7 @@ unsigned test_flip(const Case& c) {
     else if (when == "set") hit = value & 1;
     else if (when == "after") hit = had_before && (before & 1) && !(value & 1);
     else if (when == "write") hit = value & 1;
+    else if (when == "alu") hit = (value & 1) && ((value >> 8) & 0xff) == trigger && int((value >> 16) & 0xff) == ctx;
     if (!hit) return;
     if (when == "write") {
       // Three words ahead of the writer's first read, in both rows, since
@@ -1719,7 +1735,21 @@ unsigned test_flip(const Case& c) {
   }
   std::vector<Event> found = detections(ctx, flip_cycles.front());
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
-  if (want_det == "none") {
+  std::vector<Event> alu_found;
+  for (const Event& e : hub.events) {
+    if (e.kind == EV_ALU_DET && e.arg0 == ctx && e.cycle >= flip_cycles.front()) alu_found.push_back(e);
+  }
+  for (const Event& e : alu_found)
+    printf("    ALU detection %s at cycle %llu\n", e.arg1 ? "RANGE" : "RESIDUE", (unsigned long long)e.cycle);
+  if (want_det == "alu") {
+    // det=alu wants the ALU's residue check, once per attempt, and no array detection
+    if (alu_found.size() != attempts)
+      bench.fail(std::to_string(alu_found.size()) + " ALU detections after the flip for " + std::to_string(attempts) +
+                 " flipped attempts");
+    else if (alu_found[0].arg1)
+      bench.fail("the ALU detection after the flip is the range check, not the residue check");
+    if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " after an ALU flip");
+  } else if (want_det == "none") {
     if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " where none was expected");
   } else if (found.empty() && want_det != "any") {
     bench.fail("no array detection after the flip");
