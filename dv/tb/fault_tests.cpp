@@ -1395,6 +1395,7 @@ FlipJobs setup_flip_case(const Case& c, Bench& bench) {
     d = build(bench, placer, spec, kTargetTag);
   } else {
     JobSpec spec = modexp_spec(rng, unsigned(c.get("s", 8)), unsigned(c.get("w", 5)), unsigned(c.get("xbits", 64)));
+    spec.r2n = c.get("r2n", 1) != 0;
     d = build(bench, placer, spec, kTargetTag);
   }
   jobs.target = bench.add_job(0, d, c.name + " target");
