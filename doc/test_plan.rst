@@ -494,13 +494,16 @@ Detections by phase
   ``fault_release_*`` cases show that the watchdog, the only detection still
   able to fire then, changes nothing.
 
-Two of these cases fail on the current RTL and are listed known failures.
-In ``fault_result_buffer`` the flipped word reaches the store with no
-detection and the job releases a wrong result with status OK. In
-``fault_wrap_pointer`` the target's context stops after a RESIDUE detection
-but keeps its array slot, so neither job completes. In ``fault_last_row`` and
+With the array's read-back and wrap checks, ``fault_result_buffer`` ends in a
+RESIDUE detection and ``fault_wrap_pointer`` in a LENGTH detection on both
+slots, and both jobs retry to a correct result. In ``fault_last_row`` and
 ``fault_wrap_drop`` the job is caught only by the watchdog (about 397,000 and
 91,000 cycles), which the cases accept.
+
+``fault_alu_rdbl`` fails and is a listed known failure. One flip of the ALU's
+adder result during RDBL, in a MODEXP with R² absent, gives a wrong R² that
+every later product check accepts, so the job releases a wrong result with
+status OK. RDBL results carry no residue check today.
 
 The interface note reports a length detection as FAULT_RESIDUE and counts it in
 CNT_RESIDUE. The row-count cases still accept any one detection counter and
@@ -861,7 +864,7 @@ the point.
      - ``fault_residue``, a flip that leaves a product at or above 2N, ``fault_length_check``
    * - ``cp_det_alu``
      - an ALU detection
-     - a fault in the ALU at the top level
+     - ``fault_alu_once``, ``fault_alu_twice``
    * - ``cp_det_verify``
      - a failed CRT verification
      - ``crt_verify``
@@ -953,15 +956,12 @@ following. The RTL was that of the merge before the coverage work.
      - 34
 
 The top-level cases alone reach 4,096 lines and 1,268 branches, so the unit
-tests add three branches. ``make coverage`` still failed, for two reasons:
-
-* No case raises an array RANGE detection or an ALU detection at the top level
-  (``cp_det_range``, ``cp_det_alu``). ``fault_length_check`` reaches the LENGTH
-  detection, but it turns assertions off across it, which also stops the cover
-  property from counting (``cp_det_length``).
-* The top-level model of this run was built before the files were written per
-  instance, so ``cp_job_window``, ``cp_done_status``, ``cp_ring_completion``
-  and ``cp_ring_cq_full`` could not be judged. Every other point was hit.
+tests add three branches. That first run predates the cases that now reach
+the array RANGE detection (``fault_range_only``), the LENGTH detection with
+assertions on (``fault_wrap_pointer``) and the ALU detection
+(``fault_alu_once``), and its top-level model merged the instances of
+``cp_job_window``, ``cp_done_status``, ``cp_ring_completion`` and
+``cp_ring_cq_full``. The README gives the figures of the latest run.
 
 The missed lines are a store read of a result that meets a double-bit error
 (``ozp_dma_wr``, ``ozp_exp_ctx``), a load with no beats (``ozp_dma_unpack``),

@@ -172,6 +172,12 @@ and what became of them are in the known issues.
 
 ## Known issues
 
+- A single flip in the ALU during RDBL (forming R² when it is not supplied) can
+  release a wrong MODEXP, MULTIEXP or MODMUL result with status OK: RDBL
+  results carry no residue check, and every later product check accepts the
+  wrong R². CRT jobs are covered by their verification. `fault_alu_rdbl` shows
+  it and is listed in `dv/tests/known_failures.list`. A residue check of each
+  doubling pass (2·res(x) − q·res(N)) is the planned fix.
 - The RSA-2048 CRT target is missed: 101,850 cycles with R² supplied against
   100,000 (`crt_target_2048`, listed in `dv/tests/known_failures.list`). The
   exponent chains alone take 93,871 cycles (the budget's 90,900 assumes no
@@ -204,10 +210,10 @@ and what became of them are in the known issues.
   under these faults.
 - Each written product waits 3 more cycles before it counts as written (the
   read-back compare), which lowers the whole-run busy fraction slightly.
-- No case reaches an ALU residue or range detection at the top level (the
-  injection module has no ALU register), and `fault_length_check` switches all
-  assertions off around its flip, which also stops its cover point.
-  `make coverage` lists these cover points as missed.
+- No case reaches an ALU range detection at the top level (the ALU cases flip
+  a FOLD word off its residue), and `fault_length_check` switches all
+  assertions off around its flip (the LENGTH cover point is reached by
+  `fault_wrap_pointer`).
 - The 10,000-flip campaign (`make faults`) has not been run in full. The CI
   subset (`make test-faults`, 40 flips) took 3 min 17 s on a loaded machine
   against a 3-minute aim.
