@@ -103,6 +103,8 @@ class and interrupt enable.
   a FOLD on the ALU, so the ALU queue is contended as well.
 * ``cq_full`` holds ring 0's two-entry completion ring full while ring 1 runs,
   and no descriptor of ring 0 may be fetched while it is full.
+  ``cq_full_ring1`` to ``cq_full_ring7`` do the same with each other ring held
+  and the next ring beside it.
 * ``abort_random`` issues CMD.ABORT or CMD.RESET at a random point of a job's
   life (loads, products, result write, after the completion). With ``rings``
   above 1 the command goes to each ring in turn while the other rings keep two
@@ -885,7 +887,7 @@ the point.
      - ``rings_eight``
    * - ``cp_ring_cq_full``
      - an enabled ring with a pending descriptor and a full completion ring, on each of the eight rings (eight instances)
-     - ``cq_full``
+     - ``cq_full``, ``cq_full_ring1`` to ``cq_full_ring7``
    * - ``cp_ring_both_classes``
      - a ring selected while both priority classes wait
      - ``priority``

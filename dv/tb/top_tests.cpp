@@ -855,7 +855,14 @@ unsigned test_cq_full(const Case& c) {
   BenchOptions o = options(c);
   o.hold_cq_head = true;
   Bench bench(o);
-  start(bench, 3, 1);
+  const unsigned full = unsigned(c.get("ring", 0)) % 8;
+  const unsigned beside = (full + 1) % 8;
+  bench.reset(8);
+  RingSetup held = ring_at(full);
+  held.sq_log2 = 3;
+  held.cq_log2 = 1;
+  bench.setup_ring(full, held);
+  bench.enable(true);
   Placer placer(bench);
   std::mt19937_64& rng = bench.rng();
   for (int i = 0; i < 4; i++) {
@@ -866,19 +873,16 @@ unsigned test_cq_full(const Case& c) {
     spec.n = random_modulus(2, rng, true);
     spec.a = BigNum::random_below(spec.n, rng);
     spec.b = BigNum::random_below(spec.n, rng);
-    bench.add_job(0, build(bench, placer, spec), "cq-full modmul #" + std::to_string(i));
+    bench.add_job(full, build(bench, placer, spec), "cq-full modmul #" + std::to_string(i));
   }
-  // Ring 1 runs beside it and must not be held by ring 0's full completion ring.
-  RingSetup other;
-  other.sq_base = kSqBase + 0x10000;
-  other.cq_base = kCqBase + 0x10000;
-  bench.setup_ring(1, other);
+  // The next ring runs beside it and must not be held by the full completion ring.
+  bench.setup_ring(beside, ring_at(beside));
   for (int i = 0; i < 3; i++) {
     JobSpec spec = long_job(rng, 2, 20);
-    bench.add_job(1, build(bench, placer, spec), "ring 1 #" + std::to_string(i));
+    bench.add_job(beside, build(bench, placer, spec), "beside #" + std::to_string(i));
   }
 
-  // A two-entry completion ring holds one record, so ring 0 stops after each job.
+  // A two-entry completion ring holds one record, so the held ring stops after each job.
   auto count = [&](unsigned ring, bool fetched) {
     unsigned n = 0;
     for (const Job& job : bench.jobs()) n += job.ring == ring && (fetched ? job.fetched : job.completed);
@@ -889,16 +893,16 @@ unsigned test_cq_full(const Case& c) {
   while (done < 4 && bench.cycle() < limit && !bench.stuck()) {
     bench.service();
     bench.tick();
-    if (count(0, false) > done) {
-      done = count(0, false);
+    if (count(full, false) > done) {
+      done = count(full, false);
       bench.run_until([] { return false; }, 3000);
-      if (count(0, true) != done) bench.fail("a descriptor was fetched while the completion ring was full");
-      bench.release_cq(0);
+      if (count(full, true) != done) bench.fail("a descriptor was fetched while the completion ring was full");
+      bench.release_cq(full);
     }
   }
   if (done < 4) bench.fail("cq-full jobs did not all complete");
-  if (count(1, false) != 3) bench.fail("ring 1 did not finish while ring 0 waited for completion room");
-  bench.release_cq(1);
+  if (count(beside, false) != 3) bench.fail("the ring beside did not finish while the held ring waited for completion room");
+  bench.release_cq(beside);
   return finish(bench, done == 4);
 }
 
