@@ -85,7 +85,7 @@ g++, ccache and OpenSSL's libcrypto headers (Debian `libssl-dev`).
 | `make coverage` | merges the coverage files that `make test` wrote and checks lines, branches and cover points against 90 % and `dv/cov/exclusions.tsv` |
 | `make test-top TB_ONLY=modexp_s1,abort` | chosen top-level cases; the cases run one simulator process each, `TB_JOBS` at a time (default: the core count) |
 | `make test-top TOP_SET=full` | the longer top-level regression |
-| `make regress` | the 2,000-job acceptance regression (`dv/tests/cases/regress.list`, outside CI, about 2.5 hours on one core) |
+| `make regress` | the 2,000-job acceptance regression (`dv/tests/cases/regress.list`, outside CI, about 45 minutes on one core) |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make equiv` | proofs of the mutants marked equivalent |
 | `make mutants` | `make equiv`, then every killed mutant applied to a copy of the tree, built, and run against its catching case |
@@ -127,15 +127,17 @@ Figures from this machine. Each names the make target that measured it.
 | Array busy, two interleaved 17-word chains (steady state / whole run) | 96.98 % / 92.37 % | 96.5 % | `make test-array` |
 | Array busy, two interleaved 33-word chains (steady state / whole run) | 99.36 % / 97.23 % | 99.3 % | `make test-array` |
 | Array busy, a 33-word chain beside a 17-word chain (steady state) | 98.17 % | | `make test-array` |
-| RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 101,850 / 118,323 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
+| RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 101,877 / 118,356 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
 | RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 703,415 / 736,775 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 94.2 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
-| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL | all | `make regress`, on RTL before the sequencer's last CRT changes, in two processes |
+| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress REGRESS_JOBS=2` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 113 passed, 0 failed, 2 listed known failures (`crt_target_2048`, `fault_alu_rdbl`) | | `make test-top` |
+| Coverage, `make test`'s top-level, array and ALU runs | lines 4,407 / 4,419 (99.7 %), branches 1,360 / 1,376 (98.8 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 72 passed, 0 failed | | `make test-array` |
 | ALU unit test | 19 passed, 0 failed | | `make test-alu` |
-| Short fault campaign (40 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 41 passed, 0 failed, 6 of 6 result-changing flips caught | 99.9 % | `make test-faults` |
+| Short fault campaign (40 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 41 passed, 0 failed, 3 of 3 result-changing flips caught, 57 s of simulation | 99.9 % | `make test-faults` |
 | Fault campaign, first 800 flips of seed merlin | 28 of 28 result-changing flips caught, none escaped | 99.9 % of 10,000 | `make faults FAULTS_FLIPS=800`, on an earlier merge |
 | Proofs | 4 of 4 pass | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
@@ -178,13 +180,13 @@ and what became of them are in the known issues.
   wrong R². CRT jobs are covered by their verification. `fault_alu_rdbl` shows
   it and is listed in `dv/tests/known_failures.list`. A residue check of each
   doubling pass (2·res(x) − q·res(N)) is the planned fix.
-- The RSA-2048 CRT target is missed: 101,850 cycles with R² supplied against
+- The RSA-2048 CRT target is missed: 101,877 cycles with R² supplied against
   100,000 (`crt_target_2048`, listed in `dv/tests/known_failures.list`). The
   exponent chains alone take 93,871 cycles (the budget's 90,900 assumes no
   product boundary), the verification 4,879.
 - The RSA-4096 CRT target is missed: 703,415 cycles with R² supplied against
   700,000 (`crt_target_4096` in the regression, listed).
-- With R² absent the CRT jobs take 118,323 and 736,775 cycles. The plan
+- With R² absent the CRT jobs take 118,356 and 736,775 cycles. The plan
   expects this to miss, because R² mod p, q and N cost thousands of cycles.
 - `make synth` of the whole design misses 575 MHz. On the RTL it last ran on:
   the busy count (−711.6 ps, registered since, not re-run), a path across
