@@ -190,6 +190,7 @@ module ozp_aux_alu (
   reg  [      WW-1:0] tup_a_reg;  // first adder operands, selected and inverted on load
   reg  [      WW-1:0] tup_b_reg;
   reg                 tup_first_reg;
+  wire [      WW-1:0] rdbl_in;
   wire                tup_first;
   wire                tup_last;
   wire [      WW-1:0] check_word;
@@ -310,6 +311,15 @@ module ozp_aux_alu (
   reg  [   RES_W+1:0] fold_out_reg;
   reg  [   RES_W-1:0] expected_reg;
   reg                 det_reg;
+
+  // RDBL pass check
+  wire                pass_end;
+  reg  [         2:0] pass_step_reg;  // fold, fold, compare
+  reg                 pass_q_reg;  // M subtracted in the pass
+  reg                 pass_final_reg;
+  reg  [   RES_W-1:0] pass_diff_reg;
+  reg  [   RES_W-1:0] pass_expected_reg;  // next pass input, or the result after the last
+  reg                 pass_det_reg;
 
   wire [         7:0] addr_unused_ctx;  // replaced by req_ctx
   wire                ded_unused;  // the store reports it to the fault manager as ded_ctx
@@ -572,10 +582,11 @@ module ozp_aux_alu (
         endcase
 
         // The first RDBL pass starts from 2^(64(len-2)) instead of the buffer.
+        // X takes a second copy of the pass input, so the input residue does
+        // not share a register with the adder operand.
         if (op_rdbl) begin
-          if (pass_reg != 8'd0) tup_a_reg <= buf_rd_data;
-          else
-            tup_a_reg <= {{(WW - 1) {1'b0}}, (tag2_word_reg == {1'b0, len_reg - RDBL_SEED_OFFSET})};
+          tup_a_reg <= rdbl_in;
+          tup_x_reg <= rdbl_in;
         end else if (tag2_role_reg == ROLE_X) begin
           tup_a_reg <= srsp_data;
         end
@@ -591,8 +602,10 @@ module ozp_aux_alu (
     end
   end
 
-  assign tup_first  = tup_first_reg;
-  assign tup_last   = (tup_word_reg == read_words - 1'b1);
+  assign rdbl_in = (pass_reg != 8'd0) ? buf_rd_data
+      : {{(WW - 1) {1'b0}}, (tag2_word_reg == {1'b0, len_reg - RDBL_SEED_OFFSET})};
+  assign tup_first = tup_first_reg;
+  assign tup_last = (tup_word_reg == read_words - 1'b1);
   assign check_word = tup_last ? (tup_x_reg & top_mask_reg) : tup_x_reg;
 
   // CHECK FLAGS
@@ -966,26 +979,66 @@ module ozp_aux_alu (
     end
   end
 
+  // RDBL PASS CHECK
+  // A pass maps its input V to 2(V - qM), the last pass to V - qM, where q is
+  // the borrow of the pass before. The input residue of every pass is compared
+  // with the one predicted from the pass before it, while the next pass reads.
+  // The seed 2^(64(len-2)) has residue 1. The folds share the CHECK registers,
+  // because a write pass of at least two words lies between the last pass and CHECK.
+  assign pass_end = op_rdbl && (state_reg == ST_DRAIN) && (drain_reg == DRAIN_LAST);
+
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      pass_step_reg     <= 3'd0;
+      pass_q_reg        <= 1'b0;
+      pass_final_reg    <= 1'b0;
+      pass_diff_reg     <= {RES_W{1'b0}};
+      pass_expected_reg <= {RES_W{1'b0}};
+      pass_det_reg      <= 1'b0;
+    end else begin
+      pass_step_reg <= {pass_step_reg[1:0], pass_end};
+      if (accept) pass_expected_reg <= {{(RES_W - 1) {1'b0}}, 1'b1};
+      if (pass_end) begin
+        pass_q_reg     <= sel_prev_reg;
+        pass_final_reg <= final_pass;
+      end
+      if (pass_step_reg[1]) begin
+        pass_det_reg <= pass_det_reg || !res_equal(pass_expected_reg, fold_in_reg[RES_W-1:0]);
+        if (pass_q_reg) pass_diff_reg <= res_add(fold_in_reg[RES_W-1:0], ~fold_m_reg[RES_W-1:0]);
+        else pass_diff_reg <= fold_in_reg[RES_W-1:0];
+      end
+      if (pass_step_reg[2]) begin
+        pass_expected_reg <= pass_final_reg ? pass_diff_reg
+                                            : {pass_diff_reg[RES_W-2:0], pass_diff_reg[RES_W-1]};
+      end
+    end
+  end
+
   // Fold twice to 16 bits, add or subtract the M term, then compare.
   always @(posedge clk) begin
     if (!rst_n || wipe) begin
       fold_in_reg  <= {(RES_W + 2) {1'b0}};
       fold_m_reg   <= {(RES_W + 2) {1'b0}};
       fold_out_reg <= {(RES_W + 2) {1'b0}};
+    end else if (pass_end || ((state_reg == ST_CHECK) && (check_reg == CHECK_FOLD))) begin
+      fold_in_reg  <= {2'b00, acc_in_reg[15:0]} + {8'd0, acc_in_reg[ACC_W-1:16]};
+      fold_m_reg   <= {2'b00, acc_m_reg[15:0]} + {8'd0, acc_m_reg[ACC_W-1:16]};
+      fold_out_reg <= {2'b00, acc_out_reg[15:0]} + {8'd0, acc_out_reg[ACC_W-1:16]};
+    end else if (pass_step_reg[0] || ((state_reg == ST_CHECK) && (check_reg == CHECK_FOLD + 1'b1))) begin
+      fold_in_reg  <= {2'b00, fold_in_reg[15:0]} + {16'd0, fold_in_reg[RES_W+1:RES_W]};
+      fold_m_reg   <= {2'b00, fold_m_reg[15:0]} + {16'd0, fold_m_reg[RES_W+1:RES_W]};
+      fold_out_reg <= {2'b00, fold_out_reg[15:0]} + {16'd0, fold_out_reg[RES_W+1:RES_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
       expected_reg <= {RES_W{1'b0}};
       det_reg      <= 1'b0;
     end else if (state_reg == ST_CHECK) begin
-      if (check_reg == CHECK_FOLD) begin
-        fold_in_reg  <= {2'b00, acc_in_reg[15:0]} + {8'd0, acc_in_reg[ACC_W-1:16]};
-        fold_m_reg   <= {2'b00, acc_m_reg[15:0]} + {8'd0, acc_m_reg[ACC_W-1:16]};
-        fold_out_reg <= {2'b00, acc_out_reg[15:0]} + {8'd0, acc_out_reg[ACC_W-1:16]};
-      end else if (check_reg == CHECK_FOLD + 1'b1) begin
-        fold_in_reg  <= {2'b00, fold_in_reg[15:0]} + {16'd0, fold_in_reg[RES_W+1:RES_W]};
-        fold_m_reg   <= {2'b00, fold_m_reg[15:0]} + {16'd0, fold_m_reg[RES_W+1:RES_W]};
-        fold_out_reg <= {2'b00, fold_out_reg[15:0]} + {16'd0, fold_out_reg[RES_W+1:RES_W]};
-      end
       // 2M is M rotated by one bit, because 2^16 = 1 here
       if (op_fold) expected_reg <= res_add(fold_in_reg[RES_W-1:0], ~fold_qm_res);
+      else if (op_rdbl) expected_reg <= pass_expected_reg;
       else if (!sel_reg) expected_reg <= fold_in_reg[RES_W-1:0];
       else if (op_modsub) expected_reg <= res_add(fold_in_reg[RES_W-1:0], fold_m_reg[RES_W-1:0]);
       else if (op_radd)
@@ -993,9 +1046,10 @@ module ozp_aux_alu (
             fold_in_reg[RES_W-1:0], ~{fold_m_reg[RES_W-2:0], fold_m_reg[RES_W-1]}
         );
       else expected_reg <= res_add(fold_in_reg[RES_W-1:0], ~fold_m_reg[RES_W-1:0]);
-      det_reg <= (op_finsub || op_modadd || op_modsub || op_copy || op_radd || op_fold) && !res_equal(
+      det_reg <= (op_finsub || op_modadd || op_modsub || op_copy || op_radd || op_fold || op_rdbl)
+          && !res_equal(
           expected_reg, fold_out_reg[RES_W-1:0]
-      );
+      ) || (op_rdbl && pass_det_reg);
     end
   end
 

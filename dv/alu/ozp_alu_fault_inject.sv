@@ -11,7 +11,8 @@ module ozp_alu_fault_inject (
   //  2      u_fold.s3_word_reg  u_fold.s3_valid_reg        folded word before its write
   //  3      buf_wr_data_reg     buf_wr_en_reg, no wipe     buffer write of an operation
   //  4      tup_a_reg           tup_valid_reg              first adder operand
-  localparam NUM_POINT = 5;
+  //  5      sa_r1_reg           sa_valid_reg               first adder result
+  localparam NUM_POINT = 6;
   localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_ZERO = 4'd7;
 
@@ -34,6 +35,7 @@ module ozp_alu_fault_inject (
   assign valid[3] = ozp_aux_alu.buf_wr_en_reg && (ozp_aux_alu.state_reg != ST_ZERO)
       && (ozp_aux_alu.state_reg != ST_IDLE);
   assign valid[4] = ozp_aux_alu.tup_valid_reg;
+  assign valid[5] = ozp_aux_alu.sa_valid_reg;
 
   always @(negedge clk) begin
     point = ozp_alu_fault_poll(int'(valid), mask);
@@ -57,6 +59,10 @@ module ozp_alu_fault_inject (
       4: begin
         force ozp_aux_alu.tup_a_reg = ozp_aux_alu.tup_a_reg ^ mask;
         release ozp_aux_alu.tup_a_reg;
+      end
+      5: begin
+        force ozp_aux_alu.sa_r1_reg = ozp_aux_alu.sa_r1_reg ^ mask;
+        release ozp_aux_alu.sa_r1_reg;
       end
       default: ;
     endcase

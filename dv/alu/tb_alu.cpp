@@ -886,12 +886,12 @@ void test_undefined(Suite& suite, Bench& bench, Rng& rng) {
 // flips are detected (a flip can also land on a word that is not used).
 void test_faults(Suite& suite, Bench& bench, Rng& rng) {
   static const char* names[] = {"fold low word", "multiplier operand", "folded word",
-                                "buffer write", "adder operand"};
-  for (int point = 0; point < 5; point++) {
+                                "buffer write",  "adder operand",      "RDBL adder result"};
+  for (int point = 0; point < 6; point++) {
     int fired = 0;
     int detected = 0;
     for (int trial = 0; trial < 24; trial++) {
-      int op = point == 4 ? (trial % 2 ? kRadd : kModadd) : kFold;
+      int op = point == 5 ? kRdbl : point == 4 ? (trial % 2 ? kRadd : kModadd) : kFold;
       int len = trial % 3 == 0 ? 2 : (trial % 3 == 1 ? 17 : 33);
       std::vector<Operands> sets = operand_sets(rng, op, len);
       const Operands& v = sets[rng() % sets.size()];
@@ -899,10 +899,16 @@ void test_faults(Suite& suite, Bench& bench, Rng& rng) {
       req.op = op;
       req.len = len;
       req.ctx = static_cast<int>(rng() % 4);
+      // RDBL: the flip lands in any pass, the seed pass and the last one included
+      if (op == kRdbl) req.arg = static_cast<int>(rng() % 4);
+      int live = op == kRdbl ? (req.arg + 1) * len : 2 * len;
       fault_plan = FaultPlan();
       fault_plan.point = point;
-      fault_plan.countdown = static_cast<int>(rng() % (2 * len));
-      fault_plan.mask = 1ull << (rng() % 64);
+      fault_plan.countdown = static_cast<int>(rng() % live);
+      // Bit 63 of the top RDBL word is left alone, because the doubling drops
+      // it and a_rdbl_top asserts that it is clear.
+      bool rdbl_top = op == kRdbl && fault_plan.countdown % len == len - 1;
+      fault_plan.mask = 1ull << (rng() % (rdbl_top ? 63 : 64));
       bench.set_grants(70, rng());
       prepare(bench, rng, req, v);
       Outcome got = bench.run(req, read_ranges(req));

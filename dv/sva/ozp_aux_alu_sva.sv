@@ -30,10 +30,12 @@ module ozp_aux_alu_sva (
     input logic [63:0] tup_b_reg,
     input logic [63:0] sb_a_reg,
     input logic [63:0] sb_b_reg,
-    input logic [63:0] hold_reg
+    input logic [63:0] hold_reg,
+    input logic [2:0]  pass_step_reg
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_CHECK = 4'd5;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,6 +63,8 @@ module ozp_aux_alu_sva (
                                  && sb_a_reg == '0 && sb_b_reg == '0 && hold_reg == '0);
 
   // RDBL: the doubled value fits len words
+  // RDBL: the pass check is done with the shared fold registers before CHECK
+  a_rdbl_pass_fold: assert property (pass_step_reg != 3'd0 |-> state_reg != ST_CHECK);
   a_rdbl_top: assert property (doubling && sa_valid_reg && (sa_word_reg == {1'b0, len_reg} - 8'd1) |-> !sa_r1_reg[63]);
 
 endmodule
