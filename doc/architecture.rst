@@ -255,10 +255,12 @@ buffer is all zero whenever a request is accepted.
      - 
 
 Operands and results are little-endian runs of ``len`` words unless the table
-says otherwise. FINSUB, MODADD, MODSUB, COPY, RADD and FOLD results are checked
-with residues mod 2^16 − 1 taken from the words as they are read from and
-written to the store. A RADD result that does not fit in ``len`` words (possible
-only when 2M does not) fails that check.
+says otherwise. FINSUB, MODADD, MODSUB, COPY, RADD, FOLD and RDBL results are
+checked with residues mod 2^16 − 1 taken from the words as they are read from
+and written to the store. RDBL also checks the value it carries from pass to
+pass in the working buffer. A RADD result that does not fit in ``len`` words
+(possible only when 2M does not) fails that check, and so does an RDBL whose M
+breaks the rule on words len−1 and len−2 in a way that makes a doubling overflow.
 
 FOLD takes M = 2^k − c, and k must be below 64 ``len`` for 2M to fit the
 result. The range check of FOLD fails when the three-fold value is not below 2M
@@ -980,7 +982,29 @@ compared with the written one, 0 and 2^16 − 1 being the same value.
      - X
    * - FOLD
      - X − Q·(2^k − c), with Q the sum of the high parts of the three folds
+   * - RDBL
+     - V − qM, with V the input of the last pass and q its trial-subtraction bit
 
+RDBL is checked pass by pass as well. Pass p reads its input V_p from the
+buffer (the seed 2^(64(len−2)) in pass 0), subtracts q·M, where q is the borrow
+decision of pass p − 1, and writes the doubled difference back. So
+res(V_p+1) = 2·(res(V_p) − q·res(M)), and doubling a residue is a rotation left
+by one bit. The residue of V_p is summed from a copy of the word in the X tuple
+register, apart from the adder operand, so a flip in either register shows.
+
+* At the end of each pass's drain, the input and M sums are folded in the
+  registers that CHECK uses, and the input residue is compared with the one
+  predicted by the previous pass (1 for the seed). The prediction for the next
+  pass, or for the result after the last pass, is formed in the two cycles after.
+* This runs while the next pass reads, and a write pass of at least two words
+  lies between the last pass and CHECK, so RDBL keeps its cycle count.
+* A mismatch in any pass is held and reported with the CHECK result.
+
+Note that the residue does not see where a power of 2^64 sits, so a seed placed
+at the wrong word index passes this check. The borrow decision q is not checked
+either. A wrong q that skips a subtraction leaves a result congruent to R² mod M
+but not below M, while one that subtracts M from a smaller value wraps and fails
+the residue check.
 For FOLD, each fold subtracts ⌊V / 2^k⌋·M from V, so X = Q·M + V holds for the
 result. The residue of M is 2^(k mod 16) − res(c). res(Q) is summed from the
 multiplier's own operand register, so a wrong high word there reaches both the
