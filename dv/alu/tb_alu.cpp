@@ -890,8 +890,9 @@ void test_faults(Suite& suite, Bench& bench, Rng& rng) {
   for (int point = 0; point < 6; point++) {
     int fired = 0;
     int detected = 0;
+    int op_of_point = point == 5 ? kRdbl : point == 4 ? kModadd : kFold;
     for (int trial = 0; trial < 24; trial++) {
-      int op = point == 5 ? kRdbl : point == 4 ? (trial % 2 ? kRadd : kModadd) : kFold;
+      int op = point == 4 && trial % 2 ? kRadd : op_of_point;
       int len = trial % 3 == 0 ? 2 : (trial % 3 == 1 ? 17 : 33);
       std::vector<Operands> sets = operand_sets(rng, op, len);
       const Operands& v = sets[rng() % sets.size()];
@@ -934,7 +935,9 @@ void test_faults(Suite& suite, Bench& bench, Rng& rng) {
       }
     }
     printf("  %s: %d flips, %d detected\n", names[point], fired, detected);
-    if (fired == 0 || detected * 2 < fired)
+    // Every live bit of an RDBL pass reaches the buffer or the result.
+    bool all_needed = op_of_point == kRdbl;
+    if (fired == 0 || detected * 2 < fired || (all_needed && detected != fired))
       bench.fail("%s: %d of %d flips detected", names[point], detected, fired);
   }
   report(suite, bench, "fault_flips");
