@@ -502,10 +502,9 @@ slots, and both jobs retry to a correct result. In ``fault_last_row`` and
 ``fault_wrap_drop`` the job is caught only by the watchdog (about 397,000 and
 91,000 cycles), which the cases accept.
 
-``fault_alu_rdbl`` fails and is a listed known failure. One flip of the ALU's
-adder result during RDBL, in a MODEXP with R² absent, gives a wrong R² that
-every later product check accepts, so the job releases a wrong result with
-status OK. RDBL results carry no residue check today.
+``fault_alu_rdbl`` flips the ALU's adder result during RDBL in a MODEXP with R²
+absent. Every RDBL pass is residue-checked, so the flip ends in a RESIDUE
+detection and the retry completes OK with the model's result.
 
 The interface note reports a length detection as FAULT_RESIDUE and counts it in
 CNT_RESIDUE. The row-count cases still accept any one detection counter and

@@ -68,9 +68,10 @@ the verification plan in `doc/test_plan.rst`. Software uses
   store, beat counts per row at the wrap entry and at element 0, a consistency
   check of the wrap FIFO that empties it and retries both slots' jobs, an
   independent row counter per slot, residue and range checks of the ALU's
-  results, CRT verification, SECDED, per-context watchdogs with a closed-form
-  bound, retry once from the stored operands (or with a new load), fault status
-  and scrub after a second failure, fault counters and the FAULT interrupt.
+  results (every RDBL pass included), CRT verification, SECDED, per-context
+  watchdogs with a closed-form bound, retry once from the stored operands (or
+  with a new load), fault status and scrub after a second failure, fault
+  counters and the FAULT interrupt.
 
 ## Build and test
 
@@ -132,7 +133,7 @@ Figures from this machine. Each names the make target that measured it.
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 94.2 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress REGRESS_JOBS=2` |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 113 passed, 0 failed, 2 listed known failures (`crt_target_2048`, `fault_alu_rdbl`) | | `make test-top` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 114 passed, 0 failed, 1 listed known failure (`crt_target_2048`) | | `make test-top` |
 | Coverage, `make test`'s top-level, array and ALU runs | lines 4,407 / 4,419 (99.7 %), branches 1,360 / 1,376 (98.8 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 72 passed, 0 failed | | `make test-array` |
@@ -157,7 +158,7 @@ synthesized alone with its ports constrained by `syn/constraints.sdc`
 | `ozp_mont_check` (two in the array) | 7,860 | | +347.2 |
 | `ozp_mont_slot` (two in the array) | 14,616 | 11 | +219.2 |
 | `ozp_mont_wrap` | 9,272 | 6 | +166.2 |
-| `ozp_aux_alu` | 38,138 | 2 | +93.1 |
+| `ozp_aux_alu` | 38,230 | 2 | +132.6 |
 | `ozp_exp_seq` | 69,565 | | +81.9 |
 | `ozp_fault_mgr` | 3,138 | | +209.4 |
 | `ozp_regs` | 10,393 | | +414.7 |
@@ -174,12 +175,6 @@ and what became of them are in the known issues.
 
 ## Known issues
 
-- A single flip in the ALU during RDBL (forming R² when it is not supplied) can
-  release a wrong MODEXP, MULTIEXP or MODMUL result with status OK: RDBL
-  results carry no residue check, and every later product check accepts the
-  wrong R². CRT jobs are covered by their verification. `fault_alu_rdbl` shows
-  it and is listed in `dv/tests/known_failures.list`. A residue check of each
-  doubling pass (2·res(x) − q·res(N)) is the planned fix.
 - The RSA-2048 CRT target is missed: 101,877 cycles with R² supplied against
   100,000 (`crt_target_2048`, listed in `dv/tests/known_failures.list`). The
   exponent chains alone take 93,871 cycles (the budget's 90,900 assumes no
@@ -194,7 +189,7 @@ and what became of them are in the known issues.
   DMA's beat FIFOs (−523.6 ps, not fixed), the sequencer's watchdog bound
   (−256.3 ps, registered since and +81.9 ps in `make synth-unit`, not re-run at
   the top) and the ALU's word register to its pass register (−275.5 ps in the
-  whole design against +93.1 ps alone, not fixed). The run takes about two
+  whole design against +132.6 ps alone, not fixed). The run takes about two
   hours and has not been repeated on the current RTL.
 - A result copy read by the next product is covered by that product's residue
   check through the carried T residue, not by a read-back of the words read.
@@ -229,6 +224,9 @@ and what became of them are in the known issues.
   times an L = 33 product. Back-to-back ALU operations cost about 210 cycles
   each, because the ALU cannot start for about 130 cycles after one that writes
   a result.
+- The RDBL residue check cannot tell which word holds the seed's power of
+  2^64, and does not check the trial-subtraction bit itself: a skipped
+  subtraction leaves an R² congruent to the right one but not below N.
 - The `fakeregfile_128x64` read of a word written in the same cycle and its
   output hold between reads are assumed (old word, hold). The macro's Liberty
   and LEF do not state them.
