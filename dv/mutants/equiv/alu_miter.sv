@@ -264,6 +264,12 @@ module alu_miter #(
       assert (u_gold.fold_out_reg == u_gate.fold_out_reg);
       assert (u_gold.expected_reg == u_gate.expected_reg);
       assert (u_gold.det_reg == u_gate.det_reg);
+      assert (u_gold.pass_step_reg == u_gate.pass_step_reg);
+      assert (u_gold.pass_q_reg == u_gate.pass_q_reg);
+      assert (u_gold.pass_final_reg == u_gate.pass_final_reg);
+      assert (u_gold.pass_diff_reg == u_gate.pass_diff_reg);
+      assert (u_gold.pass_expected_reg == u_gate.pass_expected_reg);
+      assert (u_gold.pass_det_reg == u_gate.pass_det_reg);
       if (MUTANT == 22) begin
         assert (u_gold.len_reg == u_gate.len_reg);
         assert ((u_gold.tag0_last_reg == u_gate.tag0_last_reg) || !pending_reg[0]);
