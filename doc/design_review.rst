@@ -210,7 +210,11 @@ Review of detection and recovery
      - high
      - Open. Release is granted only when the context's completed products and ALU operations equal the closed-form counts held for the watchdog bound, and for CRT only after the verification's EQ.
      - ``fault_seq_pc`` and ``fault_seq_square_count``, not yet written
-   * - A watchdog expiry during the drain of a RESIDUE detection, or a range failure and a double-bit error in one cycle, have no stated count or status. The interface note, the test plan and the known issues give three different counter rules.
+   * - A watchdog expiry during the drain of a RESIDUE detection, a range failure and a double-bit error in one cycle, or an expiry in a load whose burst then returns SLVERR, have no stated count or status. The interface note, the test plan and the known issues give three different counter rules.
      - low
      - Open. Each failed attempt counts once, in the counter of its first detection, and detections while stopped or after release are not counted. Sources that meet in one cycle rank RESIDUE, RANGE, ECC, VERIFY, WATCHDOG.
      - ``fault_drain_count`` and ``fault_same_cycle_status``, not yet written
+   * - One flip of a CHECK or CMP flag (LT of CMP A < N, for example) fails a valid job with BASE_RANGE, EVEN_MODULUS, ZERO_EXPONENT or BAD_SIZE. An argument status is not a detection, so there is no retry.
+     - medium
+     - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
+     - ``fault_check_flag``, not yet written
