@@ -1450,7 +1450,7 @@ std::vector<Chain> target_chains(int ctx, uint64_t handoff) {
 // 2^w (MODEXP) products, Garner's Montgomery product the third chain from the
 // end and the verification the last chain.
 bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, const Descriptor& d, uint64_t* offset,
-                  std::string* why) {
+                  std::string* why, uint64_t back = 0) {
   if (chains.empty()) {
     *why = "the clean run shows no chain of the target";
     return false;
@@ -1468,17 +1468,18 @@ bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, co
   double fraction = 0.5;
   if (phase == "table") fraction = 0.5 * table / products;
   else if (phase == "exp") fraction = 0.7;
-  else if (phase == "garner" || phase == "verify" || phase == "horner") {
+  else if (phase == "garner" || phase == "verify" || phase == "verify_end" || phase == "horner") {
     if (!crt || chains.size() < 5) {
       *why = "phase " + phase + " needs a CRT job with at least five chains";
       return false;
     }
-    chain = phase == "verify" ? &chains.back() : phase == "garner" ? &chains[chains.size() - 3] : &chains[0];
+    chain = phase == "verify" || phase == "verify_end" ? &chains.back() : phase == "garner" ? &chains[chains.size() - 3] : &chains[0];
   } else {
     *why = "unknown phase " + phase;
     return false;
   }
   *offset = chain->start + uint64_t(fraction * double(chain->end - chain->start));
+  if (phase == "verify_end") *offset = chain->end > back ? chain->end - back : chain->start;
   printf("    phase %s: chain on slot %u from %llu to %llu after the hand-off, aim at %llu\n", phase.c_str(), chain->slot,
          (unsigned long long)chain->start, (unsigned long long)chain->end, (unsigned long long)*offset);
   return true;
@@ -1583,7 +1584,7 @@ bool case_offset(const Case& c, Bench& bench, const std::vector<Chain>& chains, 
   const std::string phase = c.text("phase", "");
   if (phase.empty()) return true;
   std::string why;
-  if (phase_offset(phase, chains, d, offset, &why)) return true;
+  if (phase_offset(phase, chains, d, offset, &why, uint64_t(c.get("back", 0)))) return true;
   bench.fail(why);
   return false;
 }
@@ -1595,6 +1596,39 @@ unsigned finish_aimed(const Case& c, Bench& bench, int id, const Counters& befor
   check_result_memory(bench, id);
   check_attempt_counts(bench, before, counter_name);
   return finish_idle(c, bench, ran);
+}
+
+// Jobs beside the flip. With others_retried=never a detection of the target's
+// own chain must leave them alone, so each completes OK without RETRIED, and
+// one of them must have held the other array slot at the flip. With
+// others_retried=slot a detection that stops both slots (the wrap FIFO check)
+// must retry exactly the jobs whose context held a slot at the flip.
+void check_others(const Case& c, Bench& bench, const FlipJobs& jobs, int ctx, uint64_t flip_cycle, unsigned slot_ctx,
+                  unsigned slot_free) {
+  const std::string rule = c.text("others_retried", "either");
+  if (rule == "either" || jobs.others.empty()) return;
+  int beside = -1;
+  for (unsigned slot = 0; slot < 2; slot++) {
+    const int owner = int((slot_ctx >> (2 * slot)) & 3);
+    if (!((slot_free >> slot) & 1) && owner != ctx) beside = owner;
+  }
+  printf("    at the flip: slot_free %u, slot contexts %u %u, target context %d\n", slot_free, slot_ctx & 3,
+         (slot_ctx >> 2) & 3, ctx);
+  if (rule == "never" && beside < 0) bench.fail("no other context held the other array slot at the flip");
+  for (int other : jobs.others) {
+    const Job& job = bench.jobs()[other];
+    if (!job.completed) continue;
+    auto found = hub.tag_ctx.find(job.desc.tag());
+    const int other_ctx = found == hub.tag_ctx.end() ? -1 : found->second;
+    const bool held_slot = other_ctx >= 0 && slot_of(other_ctx, slot_ctx, slot_free) >= 0 &&
+                           job.fetch_cycle <= flip_cycle && job.cpl_aw_cycle >= flip_cycle;
+    const bool want_retried = rule == "slot" && held_slot;
+    if (job.record.status != ST_OK)
+      bench.fail(job.label + ": completion " + status_name(job.record.status) + " beside the flip, expected OK");
+    if (bool(job.record.flags & 1) != want_retried)
+      bench.fail(job.label + (want_retried ? ": not RETRIED, though its context held a slot when the wrap check fired"
+                                           : ": RETRIED by a detection of another context's chain"));
+  }
 }
 
 // One register of the array is flipped on the first cycle, from the aim on,
@@ -1628,6 +1662,7 @@ unsigned test_flip(const Case& c) {
   const bool hold_asserts = c.get("asserts_off", 0);
   const std::string want_det = c.text("det", "any");
   const std::string counter_name = c.text("counter", "residue");
+  const unsigned skip = unsigned(c.get("skip", 0));
   const int want_status = status_code(c.text("status", "OK"));
   if (want_status < 0) {
     bench.fail("unknown status " + c.text("status", "OK"));
@@ -1639,13 +1674,15 @@ unsigned test_flip(const Case& c) {
   bench.jobs()[id].expected_flags = 1;
   bench.expect_fault(R_CNT_RETRY);
   if (attempts >= 2) bench.jobs()[id].forced_status = want_status;
-  // A job beside the flip may be caught too, and then completes RETRIED.
+  // A job beside the flip may be caught too, and then completes RETRIED,
+  // unless the case names the rule (others_retried=never or slot).
   for (int other : jobs.others) bench.jobs()[other].flags_either = true;
 
   int ctx = -1;
   uint64_t handoff = 0, arm_from = ~0ull;
-  unsigned attempt = 0, flipped = 0;
+  unsigned attempt = 0, flipped = 0, hits = 0;
   std::vector<uint64_t> flip_cycles;
+  unsigned flip_slot_ctx = 0, flip_slot_free = 3;  // slot owners at the first flip
   bool asserts_held = false;
   hub.on_event = [&](const Event& e) {
     if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
@@ -1661,6 +1698,7 @@ unsigned test_flip(const Case& c) {
     if (e.kind == EV_STOP && e.arg0 == ctx && attempt < attempts && flipped == count && !flip_cycles.empty() &&
         e.cycle > flip_cycles.back()) {
       flipped = 0;
+      hits = 0;
       arm_from = e.cycle + offset;
     }
   };
@@ -1694,6 +1732,8 @@ unsigned test_flip(const Case& c) {
     else if (when == "write") hit = value & 1;
     else if (when == "alu") hit = (value & 1) && ((value >> 8) & 0xff) == trigger && int((value >> 16) & 0xff) == ctx;
     if (!hit) return;
+    // skip=K lets the first K cycles that meet the condition pass
+    if (!flipped && hits++ < skip) return;
     if (when == "write") {
       // Three words ahead of the writer's first read, in both rows, since
       // either can hold the product being written.
@@ -1705,6 +1745,10 @@ unsigned test_flip(const Case& c) {
     }
     if (!flipped) {
       attempt++;
+      if (flip_cycles.empty()) {
+        flip_slot_ctx = hub.slot_ctx;
+        flip_slot_free = unsigned(hub.slot_free);
+      }
       flip_cycles.push_back(bench.cycle());
       printf("    attempt %u: flip of point %d (value %s) at cycle %llu, %llu after the hand-off\n", attempt, point,
              hex(value).c_str(), (unsigned long long)bench.cycle(), (unsigned long long)(bench.cycle() - handoff));
@@ -1742,13 +1786,18 @@ unsigned test_flip(const Case& c) {
   }
   for (const Event& e : alu_found)
     printf("    ALU detection %s at cycle %llu\n", e.arg1 ? "RANGE" : "RESIDUE", (unsigned long long)e.cycle);
-  if (want_det == "alu") {
-    // det=alu wants the ALU's residue check, once per attempt, and no array detection
+  if (want_det == "alu" || want_det == "alu_range") {
+    // det=alu wants the ALU's residue check, det=alu_range its range check
+    // alone, once per attempt, and no array detection
+    const bool want_range = want_det == "alu_range";
     if (alu_found.size() != attempts)
       bench.fail(std::to_string(alu_found.size()) + " ALU detections after the flip for " + std::to_string(attempts) +
                  " flipped attempts");
-    else if (alu_found[0].arg1)
-      bench.fail("the ALU detection after the flip is the range check, not the residue check");
+    for (const Event& e : alu_found) {
+      if (bool(e.arg1) != want_range)
+        bench.fail(std::string("the ALU detection at cycle ") + std::to_string(e.cycle) + " is the " +
+                   (e.arg1 ? "range" : "residue") + " check, not the " + (want_range ? "range" : "residue") + " check");
+    }
     if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " after an ALU flip");
   } else if (want_det == "none") {
     if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " where none was expected");
@@ -1757,6 +1806,7 @@ unsigned test_flip(const Case& c) {
   } else if (want_det != "any" && found[0].arg1 != det_code(want_det)) {
     bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not " + want_det);
   }
+  check_others(c, bench, jobs, ctx, flip_cycles.front(), flip_slot_ctx, flip_slot_free);
   return finish_aimed(c, bench, id, before, counter_name, ran);
 }
 
@@ -1904,6 +1954,267 @@ unsigned test_after_release(const Case& c) {
   return finish_idle(c, bench, ran);
 }
 
+// DETECTIONS MEETING RING COMMANDS
+
+// A residue detection of a MODEXP on ring 0 meets CMD.ABORT or CMD.RESET of
+// ring 0 or of ring 1, which runs a MODEXP in another context. The command is
+// written `lag` cycles after the flip (at=flip) or after the detection
+// (at=det). On ring 0 the job ends ABORTED (or without a completion), RETRIED
+// or not, since the interface leaves free which of the two the fault manager
+// takes first. A count in CNT_RETRY needs the detection's count, and the two
+// must agree with the completion's flag. On ring 1 the detection is that of
+// another context, so the target completes OK with RETRIED, with one count in
+// CNT_RESIDUE and one in CNT_RETRY, and ring 1's job ends by its command alone.
+// Ring 1's job waits for a held operand read meanwhile.
+unsigned test_meet_command(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 2, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 16));
+  const int pe = int(c.get("pe", 1));
+  const unsigned bit = unsigned(c.get("bit", 20));
+  const uint64_t delay = uint64_t(c.get("delay", 5000));
+  const uint64_t lag = uint64_t(c.get("lag", 0));
+  const std::string at = c.text("at", "det");
+  const std::string command = c.text("cmd", "abort");
+  const unsigned command_ring = unsigned(c.get("ring", 0));
+  const uint32_t tag = 0xa507;
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
+  const int id = bench.add_job(0, build(bench, placer, spec, tag), c.name + " target, s=" + std::to_string(s));
+  // Ring 1's exponent read is held, so that its job is in flight but off the
+  // array, and every flip lands in a row of the target.
+  JobSpec beside_spec = modexp_spec(rng, unsigned(c.get("other_s", 8)), 4, unsigned(c.get("other_xbits", 2048)));
+  const Descriptor beside_desc = build(bench, placer, beside_spec, tag + 1);
+  const int beside = bench.add_job(1, beside_desc, "ring 1 beside");
+  const uint64_t beside_x = beside_desc.ptr(D_PTR_X);
+  bench.mem().add_read_delay({beside_x, beside_x + (beside_spec.x_bits + 7) / 8, uint64_t(c.get("hold", 60000)), 1u});
+  if (command_ring == 1) expect_retried_ok(bench, id);
+  else bench.jobs()[id].flags_either = true;
+
+  int ctx = -1;
+  uint64_t arm_from = ~0ull, flip_cycle = 0, det_cycle = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) {
+      ctx = e.arg0;
+      arm_from = e.cycle + delay;
+    }
+    if (e.kind == EV_DET && e.arg2 == ctx && flip_cycle && !det_cycle) det_cycle = e.cycle;
+  };
+  hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
+    if (flip_cycle || ctx < 0 || bench.cycle() < arm_from || slot_of(ctx, slot_ctx, slot_free) < 0) return -1;
+    return P_PE_WORD + pe;
+  };
+  uint64_t previous = 0;
+  bool previous_valid = false;
+  hub.poll = [&](int, uint64_t value, uint64_t, uint64_t& low, uint64_t&) {
+    const bool live = previous_valid && value != previous;
+    previous = value;
+    previous_valid = true;
+    if (flip_cycle || !live) return;
+    low = 1ull << bit;
+    flip_cycle = bench.cycle();
+  };
+
+  Counters before = read_counters(bench);
+  const uint64_t limit = 2 * watchdog_bound(bench.jobs()[id].desc) + 100000;
+  bool ran = bench.run_until([&] { return at == "flip" ? flip_cycle != 0 : det_cycle != 0; }, limit);
+  if (!ran) {
+    bench.fail(at == "flip" ? "the flip was never applied" : "no detection of the target's chain after the flip");
+    print_events(c);
+    return finish(bench, false);
+  }
+  if (bench.jobs()[beside].completed || !bench.jobs()[beside].fetched)
+    bench.fail("ring 1's job was not in flight at the flip, so the case does not meet it");
+  bench.run_until([] { return false; }, lag);
+  const uint64_t command_cycle = bench.cycle();
+  if (command == "reset") bench.reset_ring(command_ring);
+  else bench.abort_ring(command_ring);
+  printf("    flip at cycle %llu, %s, CMD.%s of ring %u written from cycle %llu\n", (unsigned long long)flip_cycle,
+         det_cycle ? ("detection at cycle " + std::to_string(det_cycle)).c_str() : "no detection yet",
+         command == "reset" ? "RESET" : "ABORT", command_ring, (unsigned long long)command_cycle);
+
+  const int commanded = command_ring == 0 ? id : beside;
+  if (command == "reset") ran = bench.wait_reset_done(command_ring, limit);
+  else ran = bench.run_until([&] { return bench.jobs()[commanded].completed; }, limit);
+  if (!ran) bench.fail(bench.jobs()[commanded].label + ": not ended after the command");
+  ran = ran && run_all(bench);
+  report_job(bench.jobs()[id]);
+  report_job(bench.jobs()[beside]);
+  if (!det_cycle) {
+    for (const Event& e : detections(ctx, flip_cycle)) {
+      det_cycle = e.cycle;
+      break;
+    }
+  }
+  if (det_cycle) printf("    first detection of the target after the flip at cycle %llu\n", (unsigned long long)det_cycle);
+  else printf("    no detection of the target after the flip\n");
+  check_result_memory(bench, id);
+  check_result_memory(bench, beside);
+
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  const uint32_t residue = after.get(R_CNT_RESIDUE) - before.get(R_CNT_RESIDUE);
+  const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    if (addr != R_CNT_RESIDUE && addr != uint32_t(R_CNT_RETRY) && after.get(addr) != before.get(addr))
+      bench.fail("counter at " + hex(addr) + " moved under a residue flip");
+  }
+  const Job& target = bench.jobs()[id];
+  if (command_ring == 1) {
+    if (residue != 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one failed attempt");
+    if (retry != 1) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for one retried job");
+    if (!det_cycle) bench.fail("no detection of the target's chain after the flip");
+  } else {
+    if (residue > 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one flip");
+    if (retry > residue) bench.fail("CNT_RETRY rose with no detection counted");
+    if (target.completed && bool(target.record.flags & 1) != bool(retry))
+      bench.fail("completion RETRIED flag " + std::to_string(target.record.flags & 1) + " against a CNT_RETRY rise of " +
+                 std::to_string(retry));
+  }
+  // A counted detection is a detection in a job, so it sets FAULT.
+  const bool fault_set = bench.reg_read(R_INT_STATUS) & kFaultBit;
+  if (bool(residue) != fault_set)
+    bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " and INT_STATUS.FAULT is " + (fault_set ? "set" : "clear"));
+  if (residue) accept_counts(bench, R_CNT_RESIDUE, bench.expected_count(R_CNT_RESIDUE) + residue);
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retry);
+  if (!ran) {
+    print_events(c);
+    return finish(bench, false);
+  }
+
+  // the commanded ring and its context serve new work
+  bench.set_ring_enable(command_ring, true);
+  for (unsigned ring = 0; ring < 2; ring++) {
+    JobSpec next = modexp_spec(rng, 4, 3, 64);
+    bench.add_job(ring, build(bench, placer, next, 0xb000 + ring), "after the command, ring " + std::to_string(ring));
+  }
+  ran = run_all(bench);
+  return finish_idle(c, bench, ran);
+}
+
+// A LOAD THAT ANSWERS AFTER A DETECTION
+
+// With WD_ALLOW at 0, one operand read of a MODEXP is held past its watchdog
+// bound, so the watchdog expires while the read is outstanding. The held burst
+// then answers SLVERR (error=1): the bus error meets a retry that waits for the
+// job's responses. Whether the retry runs, with a new load that meets the same
+// error, or the bus error ends the first attempt, the job must complete with
+// BUS_ERROR after the held read has answered, with one expiry counted and
+// RETRIED matching CNT_RETRY. With error=0 and retry_stall naming an operand,
+// the retry's own read of that operand is held too, so a second expiry comes
+// during the retry's load and the job ends with FAULT_WATCHDOG and RETRIED.
+unsigned test_load_meets(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.reg_write(R_WD_ALLOW, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 2));
+  const bool error = c.get("error", 1);
+  const std::string retry_stall = c.text("retry_stall", "");
+  const uint64_t margin = uint64_t(c.get("margin", 20000));
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 2)), unsigned(c.get("xbits", 16)));
+  Descriptor d = build(bench, placer, spec, kTargetTag);
+  const uint64_t bound = watchdog_bound(d);
+  const uint64_t hold = bound + margin;
+  auto operand = [&](const std::string& name, uint64_t* addr, uint64_t* length) {
+    *length = 8ull * s;
+    if (name == "n") *addr = d.ptr(D_PTR_N);
+    else if (name == "a") *addr = d.ptr(D_PTR_A);
+    else if (name == "x") {
+      *addr = d.ptr(D_PTR_X);
+      *length = (spec.x_bits + 7) / 8;
+    } else {
+      return false;
+    }
+    return true;
+  };
+  uint64_t held_addr = 0, held_length = 0;
+  if (!operand(c.text("stall", "x"), &held_addr, &held_length)) {
+    bench.fail("stall=" + c.text("stall", "x") + " names no operand of the job");
+    return finish(bench, false);
+  }
+  bench.mem().add_read_delay({held_addr, held_addr + held_length, hold, 1u});
+  if (error) bench.mem().add_error({held_addr, held_addr + held_length, RESP_SLVERR, true, false});
+  const int id = bench.add_job(0, d, c.name + " target");
+  if (error) bench.jobs()[id].flags_either = true;
+  else {
+    bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
+    expect_retried_ok(bench, id);
+  }
+
+  uint64_t expiry = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_EXPIRE && !expiry) expiry = e.cycle;
+  };
+  Counters before = read_counters(bench);
+  bool ran = bench.run_until([&] { return expiry != 0; }, 3 * hold);
+  if (!ran) {
+    bench.fail("no watchdog expiry while the read was held");
+    return finish(bench, false);
+  }
+  uint64_t second_addr = 0, second_length = 0;
+  if (!retry_stall.empty()) {
+    if (!operand(retry_stall, &second_addr, &second_length)) {
+      bench.fail("retry_stall=" + retry_stall + " names no operand of the job");
+      return finish(bench, false);
+    }
+    bench.mem().add_read_delay({second_addr, second_addr + second_length, hold, 1u});
+  }
+  const unsigned delayed_before = bench.mem().delayed_reads();
+  printf("    watchdog bound %llu, read held %llu cycles, first expiry at cycle %llu\n", (unsigned long long)bound,
+         (unsigned long long)hold, (unsigned long long)expiry);
+  ran = run_target(bench, id) && run_all(bench);
+  const Job& job = bench.jobs()[id];
+  report_job(job);
+  if (!retry_stall.empty() && bench.mem().delayed_reads() == delayed_before)
+    bench.fail("the retry issued no read of " + retry_stall + ", so its load was never held");
+  if (job.completed && job.cpl_aw_cycle <= bench.mem().last_delayed_beat())
+    bench.fail("completion AW at cycle " + std::to_string(job.cpl_aw_cycle) + ", before the held read answered at " +
+               std::to_string(bench.mem().last_delayed_beat()));
+  check_result_memory(bench, id);
+
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  const uint32_t expiries = after.get(uint32_t(R_CNT_WDOG)) - before.get(uint32_t(R_CNT_WDOG));
+  const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  const uint32_t want_expiries = retry_stall.empty() ? 1 : 2;
+  if (expiries != want_expiries)
+    bench.fail("CNT_WDOG rose by " + std::to_string(expiries) + ", expected " + std::to_string(want_expiries));
+  if (job.completed && bool(job.record.flags & 1) != bool(retry))
+    bench.fail("completion RETRIED flag " + std::to_string(job.record.flags & 1) + " against a CNT_RETRY rise of " +
+               std::to_string(retry));
+  if (retry > 1) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for one job");
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    if (addr != uint32_t(R_CNT_WDOG) && addr != uint32_t(R_CNT_RETRY) && after.get(addr) != before.get(addr))
+      bench.fail("counter at " + hex(addr) + " moved, expected watchdog and retry counts only");
+  }
+  accept_counts(bench, uint32_t(R_CNT_WDOG), before.get(uint32_t(R_CNT_WDOG)) + expiries);
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retry);
+  if (!ran) {
+    print_events(c);
+    return finish(bench, false);
+  }
+
+  // the ring and the scrubbed context serve a new job
+  bench.mem().clear_errors();
+  bench.mem().clear_read_delays();
+  bench.reg_write(R_WD_ALLOW, 256);
+  JobSpec next = modexp_spec(rng, s, spec.window, spec.x_bits);
+  bench.add_job(0, build(bench, placer, next, kTargetTag + 1), "after the target");
+  ran = run_all(bench);
+  return finish_idle(c, bench, ran);
+}
+
 }  // namespace
 
 void register_fault_tests() {
@@ -1917,4 +2228,6 @@ void register_fault_tests() {
   test_registry()["fault_flip"] = test_flip;
   test_registry()["fault_store_phase"] = test_store_phase;
   test_registry()["fault_after_release"] = test_after_release;
+  test_registry()["fault_meet_command"] = test_meet_command;
+  test_registry()["fault_load_meets"] = test_load_meets;
 }
