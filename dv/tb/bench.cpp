@@ -633,6 +633,7 @@ void Bench::on_aw(uint64_t addr, unsigned beats, uint64_t cycle) {
     job.expect = job.original;
     if (job.no_completion) job.completion_optional = true;
   }
+  if (!job.result_started) job.result_aw_cycle = cycle - mem_.last_aw_wait;
   job.result_started = true;
   if (!job.expect.result_may_write)
     on_error(cycle, job.label + ": result write burst for a job that completes with " +

@@ -74,6 +74,7 @@ struct Job {
   unsigned slot = 0;
   bool fetched = false, completed = false, lost = false, desc_error = false;
   bool result_started = false;  // first result AW seen
+  uint64_t result_aw_cycle = 0;  // first result AWVALID, the cycle the result is released
   bool no_completion = false;   // ended by a ring reset
   bool completion_optional = false;  // ring reset after the result write began
   uint64_t command_cycle = 0;   // CMD.ABORT or CMD.RESET accepted while in flight

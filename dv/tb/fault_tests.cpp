@@ -1982,6 +1982,8 @@ unsigned test_meet_command(const Case& c) {
   const std::string at = c.text("at", "det");
   const std::string command = c.text("cmd", "abort");
   const unsigned command_ring = unsigned(c.get("ring", 0));
+  const bool in_drain = c.get("drain", 0);
+  const bool abort_first = c.text("order", "free") == "abort_first";
   const uint32_t tag = 0xa507;
 
   JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
@@ -1994,7 +1996,7 @@ unsigned test_meet_command(const Case& c) {
   const uint64_t beside_x = beside_desc.ptr(D_PTR_X);
   bench.mem().add_read_delay({beside_x, beside_x + (beside_spec.x_bits + 7) / 8, uint64_t(c.get("hold", 60000)), 1u});
   if (command_ring == 1) expect_retried_ok(bench, id);
-  else bench.jobs()[id].flags_either = true;
+  else bench.jobs()[id].flags_either = c.text("order", "free") != "abort_first";
 
   int ctx = -1;
   uint64_t arm_from = ~0ull, flip_cycle = 0, det_cycle = 0;
@@ -2034,6 +2036,10 @@ unsigned test_meet_command(const Case& c) {
   const uint64_t command_cycle = bench.cycle();
   if (command == "reset") bench.reset_ring(command_ring);
   else bench.abort_ring(command_ring);
+  // drain=1 wants the command to land while fm_stop of the target is high
+  const bool stopped_at_command = ctx >= 0 && hub.last_stop[ctx] + 1 >= bench.cycle() && hub.last_stop[ctx] >= det_cycle;
+  if (in_drain && !stopped_at_command)
+    bench.fail("fm_stop of the target was not high when the command's write ended at cycle " + std::to_string(bench.cycle()));
   printf("    flip at cycle %llu, %s, CMD.%s of ring %u written from cycle %llu\n", (unsigned long long)flip_cycle,
          det_cycle ? ("detection at cycle " + std::to_string(det_cycle)).c_str() : "no detection yet",
          command == "reset" ? "RESET" : "ABORT", command_ring, (unsigned long long)command_cycle);
@@ -2042,6 +2048,7 @@ unsigned test_meet_command(const Case& c) {
   if (command == "reset") ran = bench.wait_reset_done(command_ring, limit);
   else ran = bench.run_until([&] { return bench.jobs()[commanded].completed; }, limit);
   if (!ran) bench.fail(bench.jobs()[commanded].label + ": not ended after the command");
+  const uint64_t ended = bench.cycle();
   ran = ran && run_all(bench);
   report_job(bench.jobs()[id]);
   report_job(bench.jobs()[beside]);
@@ -2069,6 +2076,26 @@ unsigned test_meet_command(const Case& c) {
     if (residue != 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one failed attempt");
     if (retry != 1) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for one retried job");
     if (!det_cycle) bench.fail("no detection of the target's chain after the flip");
+  } else if (abort_first) {
+    // order=abort_first: the command outranks the retry that the detection
+    // asked for. The detection is counted, the job is not restarted, and an
+    // aborted job completes without RETRIED.
+    if (residue != 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one detection");
+    if (retry) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for a job that the command ended");
+    if (target.completed && (target.record.flags & 1)) bench.fail("the aborted job completed with RETRIED");
+    // after the flush that the detection caused, the context takes no slot
+    // again before the command's end
+    bool flushed = false;
+    for (const Event& e : hub.events) {
+      if (e.kind != EV_SLOT_FREE || e.cycle < det_cycle || e.cycle > ended) continue;
+      const int slot = slot_of(ctx, unsigned(e.arg1), unsigned(e.arg0));
+      if (slot < 0) flushed = true;
+      else if (flushed) {
+        bench.fail("context " + std::to_string(ctx) + " took array slot " + std::to_string(slot) + " again at cycle " +
+                   std::to_string(e.cycle) + ", a second attempt after the command");
+        break;
+      }
+    }
   } else {
     if (residue > 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one flip");
     if (retry > residue) bench.fail("CNT_RETRY rose with no detection counted");
@@ -2108,6 +2135,9 @@ unsigned test_meet_command(const Case& c) {
 // RETRIED matching CNT_RETRY. With error=0 and retry_stall naming an operand,
 // the retry's own read of that operand is held too, so a second expiry comes
 // during the retry's load and the job ends with FAULT_WATCHDOG and RETRIED.
+// With error=0 and no retry_stall the held read answers long after the
+// expiry, more than a watchdog bound into the drain, and the retry completes
+// OK with RETRIED: the drain adds no second expiry to CNT_WDOG.
 unsigned test_load_meets(const Case& c) {
   Bench bench(options(c));
   HubScope scope(bench);
@@ -2146,9 +2176,10 @@ unsigned test_load_meets(const Case& c) {
   bench.mem().add_read_delay({held_addr, held_addr + held_length, hold, 1u});
   if (error) bench.mem().add_error({held_addr, held_addr + held_length, RESP_SLVERR, true, false});
   const int id = bench.add_job(0, d, c.name + " target");
-  if (error) bench.jobs()[id].flags_either = true;
-  else {
-    bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
+  if (error) {
+    bench.jobs()[id].flags_either = true;
+  } else {
+    if (!retry_stall.empty()) bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
     expect_retried_ok(bench, id);
   }
 
@@ -2215,6 +2246,120 @@ unsigned test_load_meets(const Case& c) {
   return finish_idle(c, bench, ran);
 }
 
+// A WATCHDOG EXPIRY IN THE CYCLE OF RELEASE
+
+// With WD_ALLOW at 0 the exponent read of a MODEXP is held so long that the
+// watchdog count reaches its bound close to the cycle in which the result's
+// first AW rises (st_released). `hold` sets that read's delay, and `aim` the
+// wanted cycle of the expiry from that AW, so that a change of the job's
+// timing shows as a failure instead of a case that no longer meets the
+// release. The interface leaves free which side of the release the expiry
+// falls on. Before it, the job is stopped and retried (OK with RETRIED, or
+// in the second attempt FAULT_WATCHDOG and no result). After it, nothing is
+// acted on (OK, the result written once). With attempts=2 the first attempt
+// meets an expiry during its load, and `retry_hold` delays the retry's read.
+unsigned test_release_meets(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.reg_write(R_WD_ALLOW, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 2));
+  const unsigned attempts = unsigned(c.get("attempts", 1));
+  const long aim = c.get("aim", 0);
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 2)), unsigned(c.get("xbits", 16)));
+  Descriptor d = build(bench, placer, spec, kTargetTag);
+  const uint64_t bound = watchdog_bound(d);
+  const uint64_t x_addr = d.ptr(D_PTR_X), x_length = (spec.x_bits + 7) / 8;
+  const uint64_t hold = uint64_t(c.get("hold", 0));
+  const uint64_t first_hold = attempts > 1 ? bound + 20000 : hold;
+  bench.mem().add_read_delay({x_addr, x_addr + x_length, first_hold, 1u});
+  const int id = bench.add_job(0, d, c.name + " target");
+  Job& job = bench.jobs()[id];
+  job.flags_either = attempts == 1;
+  if (attempts > 1) job.expected_flags = 1;
+  const std::vector<uint8_t> result_before = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
+
+  std::vector<uint64_t> expiries;
+  uint64_t first_ar_event = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_EXPIRE && (expiries.empty() || e.cycle > expiries.back() + 1)) expiries.push_back(e.cycle);
+    if (e.kind == EV_AR && !first_ar_event) first_ar_event = e.cycle;
+  };
+  Counters before = read_counters(bench);
+  if (attempts > 1) {
+    if (!bench.run_until([&] { return !expiries.empty(); }, 3 * first_hold)) {
+      bench.fail("no watchdog expiry in the first attempt's load");
+      return finish(bench, false);
+    }
+    bench.mem().add_read_delay({x_addr, x_addr + x_length, uint64_t(c.get("retry_hold", 0)), 1u});
+  }
+
+  // A second attempt whose expiry comes before its release ends with
+  // FAULT_WATCHDOG and no result. Once that expiry is seen with no result AW
+  // yet, either status is taken, and the result bytes are judged below.
+  const uint64_t limit = 4 * bound + 3 * first_hold + 100000;
+  bool ran = bench.run_until([&] { return expiries.size() >= attempts || job.result_started || job.completed; }, limit);
+  if (ran && attempts > 1 && !job.result_started && !job.completed) {
+    job.expect.status = ST_FAULT_WATCHDOG;
+    job.alternative_status = ST_OK;
+  }
+  ran = ran && bench.run_until([&] { return job.completed; }, limit);
+  if (!ran) bench.fail("the target never completed");
+  report_job(job);
+  // The bound module and the memory number cycles apart, so the expiry is
+  // moved onto the memory's count by the first descriptor AR, which both see.
+  const uint64_t release = job.result_aw_cycle;
+  const int64_t skew = int64_t(job.fetch_cycle - job.fetch_wait) - int64_t(first_ar_event);
+  for (uint64_t& cycle : expiries) cycle = uint64_t(int64_t(cycle) + skew);
+  const uint64_t last_expiry = expiries.empty() ? 0 : expiries.back();
+  printf("    first descriptor AR at cycle %llu by the memory, %lld cycles from the bound module's count\n",
+         (unsigned long long)(job.fetch_cycle - job.fetch_wait), (long long)skew);
+  printf("    watchdog bound %llu, first read held %llu cycles, expiries at", (unsigned long long)bound,
+         (unsigned long long)first_hold);
+  for (uint64_t cycle : expiries) printf(" %llu", (unsigned long long)cycle);
+  printf(", first result AW at %llu\n", (unsigned long long)release);
+  if (expiries.size() < attempts) bench.fail("no watchdog expiry near the release");
+  else if (!job.result_started) {
+    printf("    no result written\n");
+  } else if (long(last_expiry) - long(release) != aim) {
+    bench.fail("the last expiry came " + std::to_string(long(last_expiry) - long(release)) +
+               " cycles from the first result AW, not " + std::to_string(aim) + ", so hold no longer meets the release");
+  }
+
+  // Both sides of the release are right, each with its own counts.
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  const uint32_t expiry_count = after.get(uint32_t(R_CNT_WDOG)) - before.get(uint32_t(R_CNT_WDOG));
+  const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  const bool retried = job.completed && (job.record.flags & 1);
+  const std::vector<uint8_t> result_after = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
+  if (job.completed) {
+    const bool ok = job.record.status == ST_OK;
+    if (!ok && !(attempts > 1 && job.record.status == ST_FAULT_WATCHDOG))
+      bench.fail(std::string("completion ") + status_name(job.record.status) + ", expected OK" +
+                 (attempts > 1 ? " or FAULT_WATCHDOG" : ""));
+    if (!ok && result_after != result_before) bench.fail("result bytes written for a job that ended with a fault");
+    if (ok && result_after != job.expect.result) bench.fail("result memory does not hold the model's result");
+    if (bool(retry) != retried)
+      bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " against RETRIED " + std::to_string(retried));
+    if (attempts == 1 && retried && expiry_count != 1) bench.fail("RETRIED with no expiry counted");
+  }
+  if (expiry_count > attempts) bench.fail("CNT_WDOG rose by " + std::to_string(expiry_count));
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    if (addr != uint32_t(R_CNT_WDOG) && addr != uint32_t(R_CNT_RETRY) && after.get(addr) != before.get(addr))
+      bench.fail("counter at " + hex(addr) + " moved, expected watchdog and retry counts only");
+  }
+  accept_counts(bench, uint32_t(R_CNT_WDOG), before.get(uint32_t(R_CNT_WDOG)) + expiry_count);
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retry);
+  ran = ran && run_all(bench);
+  return finish_idle(c, bench, ran);
+}
+
 }  // namespace
 
 void register_fault_tests() {
@@ -2230,4 +2375,5 @@ void register_fault_tests() {
   test_registry()["fault_after_release"] = test_after_release;
   test_registry()["fault_meet_command"] = test_meet_command;
   test_registry()["fault_load_meets"] = test_load_meets;
+  test_registry()["fault_release_meets"] = test_release_meets;
 }
