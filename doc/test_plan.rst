@@ -409,6 +409,45 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_alu_twice``
      - the flip of ``fault_alu_once`` in both attempts
      - an ALU residue detection in each attempt, FAULT_RESIDUE with RETRIED, CNT_RESIDUE 2, CNT_RETRY 1, no result byte written, then every store word, slot buffer, the ALU working buffer and the DMA staging buffer zero
+   * - ``fault_alu_fold_top``, ``fault_alu_fold_top_twice``
+     - bits 48 to 63 of the top word of X (a zero field) as the FOLD of a two-word FOLD MODMUL copies it, once or in both attempts. This adds 65,535 · 2^368 and keeps the residue of X, and the first fold then leaves a word above ``len`` + 1, which the next fold does not read
+     - one ALU detection per attempt with the range flag clear (the range check fails, but the residue check fails too and outranks it), CNT_RESIDUE 1 or 2 and no other detection count, OK with RETRIED, or FAULT_RESIDUE with RETRIED and no result
+   * - ``fault_wrap_pointer_slots``
+     - the flip of ``fault_wrap_pointer``
+     - a LENGTH detection, and RETRIED for exactly the jobs whose context held an array slot at the flip, each counted once in CNT_RESIDUE and in CNT_RETRY
+   * - ``fault_beside_slot``
+     - the flip of ``fault_result_buffer`` while a MODEXP of another ring holds the other array slot
+     - a RESIDUE detection, OK with RETRIED for the target, and OK without RETRIED for the other job
+   * - ``fault_abort_same_flip``, ``fault_abort_same_meet``, ``fault_abort_same_det``, ``fault_reset_same``, ``fault_reset_same_meet``
+     - bit 20 of element 1's column output word, with CMD.ABORT or CMD.RESET of the same ring written 0, 68 or 69 cycles after the flip or right after the detection, while a second ring's job waits on a held read
+     - ABORTED (no record for RESET), RETRIED or not, at most one CNT_RESIDUE, CNT_RETRY only with a counted detection and matching the flag, INT_STATUS.FAULT set exactly when a detection is counted, the ring and context reusable
+   * - ``fault_abort_other``, ``fault_reset_other``
+     - the same flip, with CMD.ABORT or CMD.RESET of the second ring right after the detection
+     - OK with RETRIED for the target, CNT_RESIDUE 1, CNT_RETRY 1, the second ring's job ABORTED or without a record
+   * - ``abort_in_drain``, ``reset_in_drain``
+     - the same flip, with the command of the same ring landing while ``fm_stop`` is high
+     - ABORTED without RETRIED (no record for RESET), CNT_RESIDUE 1, CNT_RETRY 0, and no array slot taken by the context after its flush
+   * - ``fault_verify_end``
+     - bit 20 of element 1's column output word in its last live cycle of the CRT verification chain, 330 cycles before that chain's ``slot_free`` in a clean run
+     - a RESIDUE detection, OK with RETRIED
+   * - ``fault_load_slverr``, ``fault_load_slverr_n``
+     - the read of X (or N) of a two-word MODEXP held past the watchdog bound with WD_ALLOW 0, then answered with SLVERR
+     - BUS_ERROR after the held read has answered, RETRIED or not, CNT_WDOG 1, CNT_RETRY matching the flag, no result
+   * - ``fault_retry_load``
+     - the read of X held past the bound, then the retry's read of A held past it
+     - FAULT_WATCHDOG with RETRIED, CNT_WDOG 2, CNT_RETRY 1, no result
+   * - ``fault_drain_count``
+     - the read of X held for more than two watchdog bounds after the expiry
+     - OK with RETRIED, CNT_WDOG 1, CNT_RETRY 1
+   * - ``fault_release_same_cycle``, ``fault_release_cycle_before``
+     - the read of X held so that the watchdog expires in the cycle of the first result AW, or one cycle before it, in the first attempt
+     - OK with the model's result written once, either not retried with CNT_WDOG 0 or 1, or RETRIED with CNT_WDOG 1 and CNT_RETRY 1
+   * - ``fault_release_same_cycle_retry``, ``fault_release_cycle_before_retry``
+     - the same in the second attempt, after an expiry in the first attempt's load
+     - OK with RETRIED and the model's result, or FAULT_WATCHDOG with RETRIED and no result, CNT_RETRY 1
+   * - ``fault_lost_row_pe_counts``, ``fault_lost_row_wrap_counts``
+     - the faults of ``fault_lost_row_pe`` and ``fault_lost_row_wrap``
+     - exactly one detection count and one CNT_RETRY per lost row, and INT_STATUS.FAULT
 
 The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
 ring 0, so that the staging buffer has held and dropped a result before the

@@ -899,6 +899,15 @@ unsigned test_lost_row(const Case& c) {
   }
   if (failures < faults)
     bench.fail(std::to_string(faults) + " lost rows gave " + std::to_string(failures) + " watchdog expiries and detections");
+  // exact=1: each lost row fails one attempt, which counts once in one
+  // detection counter and once in CNT_RETRY, and sets FAULT
+  if (c.get("exact", 0)) {
+    if (failures != faults)
+      bench.fail(std::to_string(faults) + " failed attempts counted " + std::to_string(failures) + " times in the detection counters");
+    if (counted.get(R_CNT_RETRY) != faults)
+      bench.fail("CNT_RETRY is " + std::to_string(counted.get(R_CNT_RETRY)) + " for " + std::to_string(faults) + " retried jobs");
+    if (!(bench.reg_read(R_INT_STATUS) & kFaultBit)) bench.fail("INT_STATUS.FAULT clear after the detections");
+  }
 
   if (!ran) {
     print_events(c);
