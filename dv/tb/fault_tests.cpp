@@ -1457,7 +1457,8 @@ std::vector<Chain> target_chains(int ctx, uint64_t handoff) {
 // Cycle from the hand-off at which a phase of the target is under way. The
 // exponentiation is the longest chain, the table its first 2^w − 1 (CRT) or
 // 2^w (MODEXP) products, Garner's Montgomery product the third chain from the
-// end and the verification the last chain.
+// end and the verification the last chain. verify_end aims `back` cycles before
+// the verification chain's slot_free.
 bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, const Descriptor& d, uint64_t* offset,
                   std::string* why, uint64_t back = 0) {
   if (chains.empty()) {
@@ -1635,7 +1636,7 @@ void check_others(const Case& c, Bench& bench, const FlipJobs& jobs, int ctx, ui
     if (job.record.status != ST_OK)
       bench.fail(job.label + ": completion " + status_name(job.record.status) + " beside the flip, expected OK");
     if (bool(job.record.flags & 1) != want_retried)
-      bench.fail(job.label + (want_retried ? ": not RETRIED, though its context held a slot when the wrap check fired"
+      bench.fail(job.label + (want_retried ? ": not RETRIED, though its context held a slot at the flip"
                                            : ": RETRIED by a detection of another context's chain"));
   }
 }
@@ -1648,6 +1649,8 @@ void check_others(const Case& c, Bench& bench, const FlipJobs& jobs, int ctx, ui
 // first array detection after the flip must carry the case's code, every
 // failed attempt counts once in the named counter, and every context, slot
 // buffer, the ALU working buffer and the staging buffer read zero when idle.
+// skip=K flips on the (K + 1)th cycle that meets the condition instead of the
+// first, and others_retried sets the rule for the jobs beside the target.
 unsigned test_flip(const Case& c) {
   const std::string phase = c.text("phase", "");
   std::vector<Chain> chains;
