@@ -421,8 +421,8 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_abort_same_flip``, ``fault_abort_same_meet``, ``fault_abort_same_det``, ``fault_reset_same``, ``fault_reset_same_meet``
      - bit 20 of element 1's column output word, with CMD.ABORT or CMD.RESET of the same ring written 0, 68 or 69 cycles after the flip or right after the detection, while a second ring's job waits on a held read
      - ABORTED (no record for RESET), RETRIED or not, at most one CNT_RESIDUE, CNT_RETRY only with a counted detection and matching the flag, INT_STATUS.FAULT set exactly when a detection is counted, the ring and context reusable
-   * - ``fault_abort_other``, ``fault_reset_other``
-     - the same flip, with CMD.ABORT or CMD.RESET of the second ring right after the detection
+   * - ``fault_abort_other``, ``fault_abort_other_meet``, ``fault_reset_other``, ``fault_reset_other_during``
+     - the same flip, with CMD.ABORT or CMD.RESET of the second ring right after the detection, 68 cycles after the flip (landing just before the detection), or at the flip (the ring reset still waits for its job at the detection)
      - OK with RETRIED for the target, CNT_RESIDUE 1, CNT_RETRY 1, the second ring's job ABORTED or without a record
    * - ``abort_in_drain``, ``reset_in_drain``
      - the same flip, with the command of the same ring landing while ``fm_stop`` is high
