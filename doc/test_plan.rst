@@ -429,7 +429,7 @@ RETRIED, and CNT_RETRY counts it.
      - ABORTED without RETRIED (no record for RESET), CNT_RESIDUE 1, CNT_RETRY 0, and no array slot taken by the context after its flush
    * - ``fault_verify_end``
      - bit 20 of element 1's column output word in its last live cycle of the CRT verification chain, 330 cycles before that chain's ``slot_free`` in a clean run
-     - a RESIDUE detection, OK with RETRIED
+     - a RESIDUE detection less than 300 cycles before the clean run's first result AW, OK with RETRIED
    * - ``fault_load_slverr``, ``fault_load_slverr_n``
      - the read of X (or N) of a two-word MODEXP held past the watchdog bound with WD_ALLOW 0, then answered with SLVERR
      - BUS_ERROR after the held read has answered, RETRIED or not, CNT_WDOG 1, CNT_RETRY matching the flag, no result

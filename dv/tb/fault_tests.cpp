@@ -1496,7 +1496,7 @@ bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, co
 }
 
 // A clean run of the same jobs gives the target's chains.
-bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff) {
+bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff, uint64_t* release = nullptr) {
   Bench bench(options(c));
   HubScope scope(bench);
   FlipJobs jobs = setup_flip_case(c, bench);
@@ -1514,6 +1514,7 @@ bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff) {
     return false;
   }
   *chains = target_chains(ctx, *handoff);
+  if (release) *release = job.result_aw_cycle - *handoff;
   printf("    clean run: hand-off at %llu, %zu chains, completion after %u cycles\n", (unsigned long long)*handoff,
          chains->size(), job.record.cycles);
   for (const Chain& chain : *chains)
@@ -1655,7 +1656,8 @@ unsigned test_flip(const Case& c) {
   const std::string phase = c.text("phase", "");
   std::vector<Chain> chains;
   uint64_t clean_handoff = 0;
-  if (!phase.empty() && !clean_run(c, &chains, &clean_handoff)) return 1;
+  uint64_t clean_release = 0;
+  if (!phase.empty() && !clean_run(c, &chains, &clean_handoff, &clean_release)) return 1;
 
   Bench bench(options(c));
   HubScope scope(bench);
@@ -1792,6 +1794,15 @@ unsigned test_flip(const Case& c) {
   }
   std::vector<Event> found = detections(ctx, flip_cycles.front());
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
+  // verify_end wants the detection within `within` cycles of the clean run's
+  // release (its first result AW)
+  if (phase == "verify_end" && !found.empty()) {
+    const uint64_t at = found[0].cycle - handoff, within = uint64_t(c.get("within", 600));
+    printf("    detection %llu cycles after the hand-off, clean release at %llu\n", (unsigned long long)at,
+           (unsigned long long)clean_release);
+    if (at >= clean_release || at + within < clean_release)
+      bench.fail("the detection is not within " + std::to_string(within) + " cycles before the clean run's release");
+  }
   std::vector<Event> alu_found;
   for (const Event& e : hub.events) {
     if (e.kind == EV_ALU_DET && e.arg0 == ctx && e.cycle >= flip_cycles.front()) alu_found.push_back(e);
