@@ -448,6 +448,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_lost_row_pe_counts``, ``fault_lost_row_wrap_counts``
      - the faults of ``fault_lost_row_pe`` and ``fault_lost_row_wrap``
      - exactly one detection count and one CNT_RETRY per lost row, and INT_STATUS.FAULT
+   * - ``fault_length_check_counts``
+     - the flip of ``fault_length_check``
+     - the LENGTH detection counted once in CNT_RESIDUE (the row-count check of the interface), INT_STATUS.FAULT, OK with RETRIED
 
 The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
 ring 0, so that the staging buffer has held and dropped a result before the

@@ -621,6 +621,8 @@ std::vector<Event> detections(int ctx, uint64_t after) {
   return found;
 }
 
+uint32_t counter_address(const std::string& name);
+
 // A PRODUCT THAT ENDS ONE ROW EARLY
 
 // One flip of a slot's row count while a 2,048-bit MODEXP runs. The product
@@ -760,6 +762,12 @@ unsigned test_row_count(const Case& c) {
     if (delta) accept_counts(bench, addr, delta);
   }
   if (rose != 1) bench.fail("detection counters rose by " + std::to_string(rose) + " for one failed attempt");
+  // counter=NAME wants that count in the named counter. A LENGTH detection is
+  // read as a row-count check failure, so CNT_RESIDUE.
+  const uint32_t named = counter_address(c.text("counter", ""));
+  if (named && counted.get(named) - before.get(named) != 1)
+    bench.fail("the failed attempt is not counted in the counter at " + hex(named));
+  if (named && !(bench.reg_read(R_INT_STATUS) & kFaultBit)) bench.fail("INT_STATUS.FAULT clear after the detection");
   if (ran) check_idle_scrubbed(bench);
   print_events(c);
   return finish(bench, ran);
