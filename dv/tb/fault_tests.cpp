@@ -1996,7 +1996,10 @@ unsigned test_after_release(const Case& c) {
 // must agree with the completion's flag. On ring 1 the detection is that of
 // another context, so the target completes OK with RETRIED, with one count in
 // CNT_RESIDUE and one in CNT_RETRY, and ring 1's job ends by its command alone.
-// Ring 1's job waits for a held operand read meanwhile.
+// Ring 1's job waits for a held operand read meanwhile. drain=1 requires the
+// command to land while the target is stopped, and order=abort_first tests
+// the plan review's reading for that meeting, which the interface leaves
+// open: the command outranks the retry.
 unsigned test_meet_command(const Case& c) {
   Bench bench(options(c));
   HubScope scope(bench);
