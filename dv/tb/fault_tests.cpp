@@ -621,6 +621,8 @@ std::vector<Event> detections(int ctx, uint64_t after) {
   return found;
 }
 
+uint32_t counter_address(const std::string& name);
+
 // A PRODUCT THAT ENDS ONE ROW EARLY
 
 // One flip of a slot's row count while a 2,048-bit MODEXP runs. The product
@@ -760,6 +762,12 @@ unsigned test_row_count(const Case& c) {
     if (delta) accept_counts(bench, addr, delta);
   }
   if (rose != 1) bench.fail("detection counters rose by " + std::to_string(rose) + " for one failed attempt");
+  // counter=NAME wants that count in the named counter. A LENGTH detection is
+  // read as a row-count check failure, so CNT_RESIDUE.
+  const uint32_t named = counter_address(c.text("counter", ""));
+  if (named && counted.get(named) - before.get(named) != 1)
+    bench.fail("the failed attempt is not counted in the counter at " + hex(named));
+  if (named && !(bench.reg_read(R_INT_STATUS) & kFaultBit)) bench.fail("INT_STATUS.FAULT clear after the detection");
   if (ran) check_idle_scrubbed(bench);
   print_events(c);
   return finish(bench, ran);
@@ -899,6 +907,15 @@ unsigned test_lost_row(const Case& c) {
   }
   if (failures < faults)
     bench.fail(std::to_string(faults) + " lost rows gave " + std::to_string(failures) + " watchdog expiries and detections");
+  // exact=1: each lost row fails one attempt, which counts once in one
+  // detection counter and once in CNT_RETRY, and sets FAULT
+  if (c.get("exact", 0)) {
+    if (failures != faults)
+      bench.fail(std::to_string(faults) + " failed attempts counted " + std::to_string(failures) + " times in the detection counters");
+    if (counted.get(R_CNT_RETRY) != faults)
+      bench.fail("CNT_RETRY is " + std::to_string(counted.get(R_CNT_RETRY)) + " for " + std::to_string(faults) + " retried jobs");
+    if (!(bench.reg_read(R_INT_STATUS) & kFaultBit)) bench.fail("INT_STATUS.FAULT clear after the detections");
+  }
 
   if (!ran) {
     print_events(c);
@@ -1448,9 +1465,10 @@ std::vector<Chain> target_chains(int ctx, uint64_t handoff) {
 // Cycle from the hand-off at which a phase of the target is under way. The
 // exponentiation is the longest chain, the table its first 2^w − 1 (CRT) or
 // 2^w (MODEXP) products, Garner's Montgomery product the third chain from the
-// end and the verification the last chain.
+// end and the verification the last chain. verify_end aims `back` cycles before
+// the verification chain's slot_free.
 bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, const Descriptor& d, uint64_t* offset,
-                  std::string* why) {
+                  std::string* why, uint64_t back = 0) {
   if (chains.empty()) {
     *why = "the clean run shows no chain of the target";
     return false;
@@ -1468,24 +1486,25 @@ bool phase_offset(const std::string& phase, const std::vector<Chain>& chains, co
   double fraction = 0.5;
   if (phase == "table") fraction = 0.5 * table / products;
   else if (phase == "exp") fraction = 0.7;
-  else if (phase == "garner" || phase == "verify" || phase == "horner") {
+  else if (phase == "garner" || phase == "verify" || phase == "verify_end" || phase == "horner") {
     if (!crt || chains.size() < 5) {
       *why = "phase " + phase + " needs a CRT job with at least five chains";
       return false;
     }
-    chain = phase == "verify" ? &chains.back() : phase == "garner" ? &chains[chains.size() - 3] : &chains[0];
+    chain = phase == "verify" || phase == "verify_end" ? &chains.back() : phase == "garner" ? &chains[chains.size() - 3] : &chains[0];
   } else {
     *why = "unknown phase " + phase;
     return false;
   }
   *offset = chain->start + uint64_t(fraction * double(chain->end - chain->start));
+  if (phase == "verify_end") *offset = chain->end > back ? chain->end - back : chain->start;
   printf("    phase %s: chain on slot %u from %llu to %llu after the hand-off, aim at %llu\n", phase.c_str(), chain->slot,
          (unsigned long long)chain->start, (unsigned long long)chain->end, (unsigned long long)*offset);
   return true;
 }
 
 // A clean run of the same jobs gives the target's chains.
-bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff) {
+bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff, uint64_t* release = nullptr) {
   Bench bench(options(c));
   HubScope scope(bench);
   FlipJobs jobs = setup_flip_case(c, bench);
@@ -1503,6 +1522,7 @@ bool clean_run(const Case& c, std::vector<Chain>* chains, uint64_t* handoff) {
     return false;
   }
   *chains = target_chains(ctx, *handoff);
+  if (release) *release = job.result_aw_cycle - *handoff;
   printf("    clean run: hand-off at %llu, %zu chains, completion after %u cycles\n", (unsigned long long)*handoff,
          chains->size(), job.record.cycles);
   for (const Chain& chain : *chains)
@@ -1583,7 +1603,7 @@ bool case_offset(const Case& c, Bench& bench, const std::vector<Chain>& chains, 
   const std::string phase = c.text("phase", "");
   if (phase.empty()) return true;
   std::string why;
-  if (phase_offset(phase, chains, d, offset, &why)) return true;
+  if (phase_offset(phase, chains, d, offset, &why, uint64_t(c.get("back", 0)))) return true;
   bench.fail(why);
   return false;
 }
@@ -1597,6 +1617,39 @@ unsigned finish_aimed(const Case& c, Bench& bench, int id, const Counters& befor
   return finish_idle(c, bench, ran);
 }
 
+// Jobs beside the flip. With others_retried=never a detection of the target's
+// own chain must leave them alone, so each completes OK without RETRIED, and
+// one of them must have held the other array slot at the flip. With
+// others_retried=slot a detection that stops both slots (the wrap FIFO check)
+// must retry exactly the jobs whose context held a slot at the flip.
+void check_others(const Case& c, Bench& bench, const FlipJobs& jobs, int ctx, uint64_t flip_cycle, unsigned slot_ctx,
+                  unsigned slot_free) {
+  const std::string rule = c.text("others_retried", "either");
+  if (rule == "either" || jobs.others.empty()) return;
+  int beside = -1;
+  for (unsigned slot = 0; slot < 2; slot++) {
+    const int owner = int((slot_ctx >> (2 * slot)) & 3);
+    if (!((slot_free >> slot) & 1) && owner != ctx) beside = owner;
+  }
+  printf("    at the flip: slot_free %u, slot contexts %u %u, target context %d\n", slot_free, slot_ctx & 3,
+         (slot_ctx >> 2) & 3, ctx);
+  if (rule == "never" && beside < 0) bench.fail("no other context held the other array slot at the flip");
+  for (int other : jobs.others) {
+    const Job& job = bench.jobs()[other];
+    if (!job.completed) continue;
+    auto found = hub.tag_ctx.find(job.desc.tag());
+    const int other_ctx = found == hub.tag_ctx.end() ? -1 : found->second;
+    const bool held_slot = other_ctx >= 0 && slot_of(other_ctx, slot_ctx, slot_free) >= 0 &&
+                           job.fetch_cycle <= flip_cycle && job.cpl_aw_cycle >= flip_cycle;
+    const bool want_retried = rule == "slot" && held_slot;
+    if (job.record.status != ST_OK)
+      bench.fail(job.label + ": completion " + status_name(job.record.status) + " beside the flip, expected OK");
+    if (bool(job.record.flags & 1) != want_retried)
+      bench.fail(job.label + (want_retried ? ": not RETRIED, though its context held a slot at the flip"
+                                           : ": RETRIED by a detection of another context's chain"));
+  }
+}
+
 // One register of the array is flipped on the first cycle, from the aim on,
 // that meets the case's condition, in each of `attempts` attempts of the
 // target. The aim is `delay` cycles after the hand-off, or a phase found by a
@@ -1605,11 +1658,14 @@ unsigned finish_aimed(const Case& c, Bench& bench, int id, const Counters& befor
 // first array detection after the flip must carry the case's code, every
 // failed attempt counts once in the named counter, and every context, slot
 // buffer, the ALU working buffer and the staging buffer read zero when idle.
+// skip=K flips on the (K + 1)th cycle that meets the condition instead of the
+// first, and others_retried sets the rule for the jobs beside the target.
 unsigned test_flip(const Case& c) {
   const std::string phase = c.text("phase", "");
   std::vector<Chain> chains;
   uint64_t clean_handoff = 0;
-  if (!phase.empty() && !clean_run(c, &chains, &clean_handoff)) return 1;
+  uint64_t clean_release = 0;
+  if (!phase.empty() && !clean_run(c, &chains, &clean_handoff, &clean_release)) return 1;
 
   Bench bench(options(c));
   HubScope scope(bench);
@@ -1628,6 +1684,7 @@ unsigned test_flip(const Case& c) {
   const bool hold_asserts = c.get("asserts_off", 0);
   const std::string want_det = c.text("det", "any");
   const std::string counter_name = c.text("counter", "residue");
+  const unsigned skip = unsigned(c.get("skip", 0));
   const int want_status = status_code(c.text("status", "OK"));
   if (want_status < 0) {
     bench.fail("unknown status " + c.text("status", "OK"));
@@ -1639,13 +1696,15 @@ unsigned test_flip(const Case& c) {
   bench.jobs()[id].expected_flags = 1;
   bench.expect_fault(R_CNT_RETRY);
   if (attempts >= 2) bench.jobs()[id].forced_status = want_status;
-  // A job beside the flip may be caught too, and then completes RETRIED.
+  // A job beside the flip may be caught too, and then completes RETRIED,
+  // unless the case names the rule (others_retried=never or slot).
   for (int other : jobs.others) bench.jobs()[other].flags_either = true;
 
   int ctx = -1;
   uint64_t handoff = 0, arm_from = ~0ull;
-  unsigned attempt = 0, flipped = 0;
+  unsigned attempt = 0, flipped = 0, hits = 0;
   std::vector<uint64_t> flip_cycles;
+  unsigned flip_slot_ctx = 0, flip_slot_free = 3;  // slot owners at the first flip
   bool asserts_held = false;
   hub.on_event = [&](const Event& e) {
     if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
@@ -1661,6 +1720,7 @@ unsigned test_flip(const Case& c) {
     if (e.kind == EV_STOP && e.arg0 == ctx && attempt < attempts && flipped == count && !flip_cycles.empty() &&
         e.cycle > flip_cycles.back()) {
       flipped = 0;
+      hits = 0;
       arm_from = e.cycle + offset;
     }
   };
@@ -1694,6 +1754,8 @@ unsigned test_flip(const Case& c) {
     else if (when == "write") hit = value & 1;
     else if (when == "alu") hit = (value & 1) && ((value >> 8) & 0xff) == trigger && int((value >> 16) & 0xff) == ctx;
     if (!hit) return;
+    // skip=K lets the first K cycles that meet the condition pass
+    if (!flipped && hits++ < skip) return;
     if (when == "write") {
       // Three words ahead of the writer's first read, in both rows, since
       // either can hold the product being written.
@@ -1705,6 +1767,10 @@ unsigned test_flip(const Case& c) {
     }
     if (!flipped) {
       attempt++;
+      if (flip_cycles.empty()) {
+        flip_slot_ctx = hub.slot_ctx;
+        flip_slot_free = unsigned(hub.slot_free);
+      }
       flip_cycles.push_back(bench.cycle());
       printf("    attempt %u: flip of point %d (value %s) at cycle %llu, %llu after the hand-off\n", attempt, point,
              hex(value).c_str(), (unsigned long long)bench.cycle(), (unsigned long long)(bench.cycle() - handoff));
@@ -1736,19 +1802,33 @@ unsigned test_flip(const Case& c) {
   }
   std::vector<Event> found = detections(ctx, flip_cycles.front());
   for (const Event& e : found) printf("    detection %s on slot %d at cycle %llu\n", det_name(e.arg1), e.arg0, (unsigned long long)e.cycle);
+  // verify_end wants the detection within `within` cycles of the clean run's
+  // release (its first result AW)
+  if (phase == "verify_end" && !found.empty()) {
+    const uint64_t at = found[0].cycle - handoff, within = uint64_t(c.get("within", 600));
+    printf("    detection %llu cycles after the hand-off, clean release at %llu\n", (unsigned long long)at,
+           (unsigned long long)clean_release);
+    if (at >= clean_release || at + within < clean_release)
+      bench.fail("the detection is not within " + std::to_string(within) + " cycles before the clean run's release");
+  }
   std::vector<Event> alu_found;
   for (const Event& e : hub.events) {
     if (e.kind == EV_ALU_DET && e.arg0 == ctx && e.cycle >= flip_cycles.front()) alu_found.push_back(e);
   }
   for (const Event& e : alu_found)
     printf("    ALU detection %s at cycle %llu\n", e.arg1 ? "RANGE" : "RESIDUE", (unsigned long long)e.cycle);
-  if (want_det == "alu") {
-    // det=alu wants the ALU's residue check, once per attempt, and no array detection
+  if (want_det == "alu" || want_det == "alu_range") {
+    // det=alu wants the ALU's residue check, det=alu_range its range check
+    // alone, once per attempt, and no array detection
+    const bool want_range = want_det == "alu_range";
     if (alu_found.size() != attempts)
       bench.fail(std::to_string(alu_found.size()) + " ALU detections after the flip for " + std::to_string(attempts) +
                  " flipped attempts");
-    else if (alu_found[0].arg1)
-      bench.fail("the ALU detection after the flip is the range check, not the residue check");
+    for (const Event& e : alu_found) {
+      if (bool(e.arg1) != want_range)
+        bench.fail(std::string("the ALU detection at cycle ") + std::to_string(e.cycle) + " is the " +
+                   (e.arg1 ? "range" : "residue") + " check, not the " + (want_range ? "range" : "residue") + " check");
+    }
     if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " after an ALU flip");
   } else if (want_det == "none") {
     if (!found.empty()) bench.fail(std::string("array detection ") + det_name(found[0].arg1) + " where none was expected");
@@ -1757,6 +1837,7 @@ unsigned test_flip(const Case& c) {
   } else if (want_det != "any" && found[0].arg1 != det_code(want_det)) {
     bench.fail(std::string("first detection after the flip is ") + det_name(found[0].arg1) + ", not " + want_det);
   }
+  check_others(c, bench, jobs, ctx, flip_cycles.front(), flip_slot_ctx, flip_slot_free);
   return finish_aimed(c, bench, id, before, counter_name, ran);
 }
 
@@ -1904,6 +1985,415 @@ unsigned test_after_release(const Case& c) {
   return finish_idle(c, bench, ran);
 }
 
+// DETECTIONS MEETING RING COMMANDS
+
+// A residue detection of a MODEXP on ring 0 meets CMD.ABORT or CMD.RESET of
+// ring 0 or of ring 1, which runs a MODEXP in another context. The command is
+// written `lag` cycles after the flip (at=flip) or after the detection
+// (at=det). On ring 0 the job ends ABORTED (or without a completion), RETRIED
+// or not, since the interface leaves free which of the two the fault manager
+// takes first. A count in CNT_RETRY needs the detection's count, and the two
+// must agree with the completion's flag. On ring 1 the detection is that of
+// another context, so the target completes OK with RETRIED, with one count in
+// CNT_RESIDUE and one in CNT_RETRY, and ring 1's job ends by its command alone.
+// Ring 1's job waits for a held operand read meanwhile. drain=1 requires the
+// command to land while the target is stopped, and order=abort_first tests
+// the plan review's reading for that meeting, which the interface leaves
+// open: the command outranks the retry.
+unsigned test_meet_command(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 2, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 16));
+  const int pe = int(c.get("pe", 1));
+  const unsigned bit = unsigned(c.get("bit", 20));
+  const uint64_t delay = uint64_t(c.get("delay", 5000));
+  const uint64_t lag = uint64_t(c.get("lag", 0));
+  const std::string at = c.text("at", "det");
+  const std::string command = c.text("cmd", "abort");
+  const unsigned command_ring = unsigned(c.get("ring", 0));
+  const bool in_drain = c.get("drain", 0);
+  const bool abort_first = c.text("order", "free") == "abort_first";
+  const uint32_t tag = 0xa507;
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 4)), unsigned(c.get("xbits", 128)));
+  const int id = bench.add_job(0, build(bench, placer, spec, tag), c.name + " target, s=" + std::to_string(s));
+  // Ring 1's exponent read is held, so that its job is in flight but off the
+  // array, and every flip lands in a row of the target.
+  JobSpec beside_spec = modexp_spec(rng, unsigned(c.get("other_s", 8)), 4, unsigned(c.get("other_xbits", 2048)));
+  const Descriptor beside_desc = build(bench, placer, beside_spec, tag + 1);
+  const int beside = bench.add_job(1, beside_desc, "ring 1 beside");
+  const uint64_t beside_x = beside_desc.ptr(D_PTR_X);
+  bench.mem().add_read_delay({beside_x, beside_x + (beside_spec.x_bits + 7) / 8, uint64_t(c.get("hold", 60000)), 1u});
+  if (command_ring == 1) expect_retried_ok(bench, id);
+  else bench.jobs()[id].flags_either = c.text("order", "free") != "abort_first";
+
+  int ctx = -1;
+  uint64_t arm_from = ~0ull, flip_cycle = 0, det_cycle = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == tag) {
+      ctx = e.arg0;
+      arm_from = e.cycle + delay;
+    }
+    if (e.kind == EV_DET && e.arg2 == ctx && flip_cycle && !det_cycle) det_cycle = e.cycle;
+  };
+  hub.arm = [&](unsigned slot_ctx, unsigned slot_free) {
+    if (flip_cycle || ctx < 0 || bench.cycle() < arm_from || slot_of(ctx, slot_ctx, slot_free) < 0) return -1;
+    return P_PE_WORD + pe;
+  };
+  uint64_t previous = 0;
+  bool previous_valid = false;
+  hub.poll = [&](int, uint64_t value, uint64_t, uint64_t& low, uint64_t&) {
+    const bool live = previous_valid && value != previous;
+    previous = value;
+    previous_valid = true;
+    if (flip_cycle || !live) return;
+    low = 1ull << bit;
+    flip_cycle = bench.cycle();
+  };
+
+  Counters before = read_counters(bench);
+  const uint64_t limit = 2 * watchdog_bound(bench.jobs()[id].desc) + 100000;
+  bool ran = bench.run_until([&] { return at == "flip" ? flip_cycle != 0 : det_cycle != 0; }, limit);
+  if (!ran) {
+    bench.fail(at == "flip" ? "the flip was never applied" : "no detection of the target's chain after the flip");
+    print_events(c);
+    return finish(bench, false);
+  }
+  if (bench.jobs()[beside].completed || !bench.jobs()[beside].fetched)
+    bench.fail("ring 1's job was not in flight at the flip, so the case does not meet it");
+  bench.run_until([] { return false; }, lag);
+  const uint64_t command_cycle = bench.cycle();
+  if (command == "reset") bench.reset_ring(command_ring);
+  else bench.abort_ring(command_ring);
+  // drain=1 wants the command to land while fm_stop of the target is high
+  const bool stopped_at_command = ctx >= 0 && hub.last_stop[ctx] + 1 >= bench.cycle() && hub.last_stop[ctx] >= det_cycle;
+  if (in_drain && !stopped_at_command)
+    bench.fail("fm_stop of the target was not high when the command's write ended at cycle " + std::to_string(bench.cycle()));
+  printf("    flip at cycle %llu, %s, CMD.%s of ring %u written from cycle %llu\n", (unsigned long long)flip_cycle,
+         det_cycle ? ("detection at cycle " + std::to_string(det_cycle)).c_str() : "no detection yet",
+         command == "reset" ? "RESET" : "ABORT", command_ring, (unsigned long long)command_cycle);
+
+  const int commanded = command_ring == 0 ? id : beside;
+  if (command == "reset") ran = bench.wait_reset_done(command_ring, limit);
+  else ran = bench.run_until([&] { return bench.jobs()[commanded].completed; }, limit);
+  if (!ran) bench.fail(bench.jobs()[commanded].label + ": not ended after the command");
+  const uint64_t ended = bench.cycle();
+  ran = ran && run_all(bench);
+  report_job(bench.jobs()[id]);
+  report_job(bench.jobs()[beside]);
+  if (!det_cycle) {
+    for (const Event& e : detections(ctx, flip_cycle)) {
+      det_cycle = e.cycle;
+      break;
+    }
+  }
+  if (det_cycle) printf("    first detection of the target after the flip at cycle %llu\n", (unsigned long long)det_cycle);
+  else printf("    no detection of the target after the flip\n");
+  check_result_memory(bench, id);
+  check_result_memory(bench, beside);
+
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  const uint32_t residue = after.get(R_CNT_RESIDUE) - before.get(R_CNT_RESIDUE);
+  const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    if (addr != R_CNT_RESIDUE && addr != uint32_t(R_CNT_RETRY) && after.get(addr) != before.get(addr))
+      bench.fail("counter at " + hex(addr) + " moved under a residue flip");
+  }
+  const Job& target = bench.jobs()[id];
+  if (command_ring == 1) {
+    if (residue != 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one failed attempt");
+    if (retry != 1) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for one retried job");
+    if (!det_cycle) bench.fail("no detection of the target's chain after the flip");
+  } else if (abort_first) {
+    // order=abort_first: the command outranks the retry that the detection
+    // asked for. The detection is counted, the job is not restarted, and an
+    // aborted job completes without RETRIED.
+    if (residue != 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one detection");
+    if (retry) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for a job that the command ended");
+    if (target.completed && (target.record.flags & 1)) bench.fail("the aborted job completed with RETRIED");
+    // after the flush that the detection caused, the context takes no slot
+    // again before the command's end
+    bool flushed = false;
+    for (const Event& e : hub.events) {
+      if (e.kind != EV_SLOT_FREE || e.cycle < det_cycle || e.cycle > ended) continue;
+      const int slot = slot_of(ctx, unsigned(e.arg1), unsigned(e.arg0));
+      if (slot < 0) flushed = true;
+      else if (flushed) {
+        bench.fail("context " + std::to_string(ctx) + " took array slot " + std::to_string(slot) + " again at cycle " +
+                   std::to_string(e.cycle) + ", a second attempt after the command");
+        break;
+      }
+    }
+  } else {
+    if (residue > 1) bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " for one flip");
+    if (retry > residue) bench.fail("CNT_RETRY rose with no detection counted");
+    if (target.completed && bool(target.record.flags & 1) != bool(retry))
+      bench.fail("completion RETRIED flag " + std::to_string(target.record.flags & 1) + " against a CNT_RETRY rise of " +
+                 std::to_string(retry));
+  }
+  // A counted detection is a detection in a job, so it sets FAULT.
+  const bool fault_set = bench.reg_read(R_INT_STATUS) & kFaultBit;
+  if (bool(residue) != fault_set)
+    bench.fail("CNT_RESIDUE rose by " + std::to_string(residue) + " and INT_STATUS.FAULT is " + (fault_set ? "set" : "clear"));
+  if (residue) accept_counts(bench, R_CNT_RESIDUE, bench.expected_count(R_CNT_RESIDUE) + residue);
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retry);
+  if (!ran) {
+    print_events(c);
+    return finish(bench, false);
+  }
+
+  // the commanded ring and its context serve new work
+  bench.set_ring_enable(command_ring, true);
+  for (unsigned ring = 0; ring < 2; ring++) {
+    JobSpec next = modexp_spec(rng, 4, 3, 64);
+    bench.add_job(ring, build(bench, placer, next, 0xb000 + ring), "after the command, ring " + std::to_string(ring));
+  }
+  ran = run_all(bench);
+  return finish_idle(c, bench, ran);
+}
+
+// A LOAD THAT ANSWERS AFTER A DETECTION
+
+// With WD_ALLOW at 0, one operand read of a MODEXP is held past its watchdog
+// bound, so the watchdog expires while the read is outstanding. The held burst
+// then answers SLVERR (error=1): the bus error meets a retry that waits for the
+// job's responses. Whether the retry runs, with a new load that meets the same
+// error, or the bus error ends the first attempt, the job must complete with
+// BUS_ERROR after the held read has answered, with one expiry counted and
+// RETRIED matching CNT_RETRY. With error=0 and retry_stall naming an operand,
+// the retry's own read of that operand is held too, so a second expiry comes
+// during the retry's load and the job ends with FAULT_WATCHDOG and RETRIED.
+// With error=0 and no retry_stall the held read answers long after the
+// expiry, more than a watchdog bound into the drain, and the retry completes
+// OK with RETRIED: the drain adds no second expiry to CNT_WDOG.
+unsigned test_load_meets(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.reg_write(R_WD_ALLOW, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 2));
+  const bool error = c.get("error", 1);
+  const std::string retry_stall = c.text("retry_stall", "");
+  const uint64_t margin = uint64_t(c.get("margin", 20000));
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 2)), unsigned(c.get("xbits", 16)));
+  Descriptor d = build(bench, placer, spec, kTargetTag);
+  const uint64_t bound = watchdog_bound(d);
+  const uint64_t hold = bound + margin;
+  auto operand = [&](const std::string& name, uint64_t* addr, uint64_t* length) {
+    *length = 8ull * s;
+    if (name == "n") *addr = d.ptr(D_PTR_N);
+    else if (name == "a") *addr = d.ptr(D_PTR_A);
+    else if (name == "x") {
+      *addr = d.ptr(D_PTR_X);
+      *length = (spec.x_bits + 7) / 8;
+    } else {
+      return false;
+    }
+    return true;
+  };
+  uint64_t held_addr = 0, held_length = 0;
+  if (!operand(c.text("stall", "x"), &held_addr, &held_length)) {
+    bench.fail("stall=" + c.text("stall", "x") + " names no operand of the job");
+    return finish(bench, false);
+  }
+  bench.mem().add_read_delay({held_addr, held_addr + held_length, hold, 1u});
+  if (error) bench.mem().add_error({held_addr, held_addr + held_length, RESP_SLVERR, true, false});
+  const int id = bench.add_job(0, d, c.name + " target");
+  if (error) {
+    bench.jobs()[id].flags_either = true;
+  } else {
+    if (!retry_stall.empty()) bench.jobs()[id].forced_status = ST_FAULT_WATCHDOG;
+    expect_retried_ok(bench, id);
+  }
+
+  uint64_t expiry = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_EXPIRE && !expiry) expiry = e.cycle;
+  };
+  Counters before = read_counters(bench);
+  bool ran = bench.run_until([&] { return expiry != 0; }, 3 * hold);
+  if (!ran) {
+    bench.fail("no watchdog expiry while the read was held");
+    return finish(bench, false);
+  }
+  uint64_t second_addr = 0, second_length = 0;
+  if (!retry_stall.empty()) {
+    if (!operand(retry_stall, &second_addr, &second_length)) {
+      bench.fail("retry_stall=" + retry_stall + " names no operand of the job");
+      return finish(bench, false);
+    }
+    bench.mem().add_read_delay({second_addr, second_addr + second_length, hold, 1u});
+  }
+  const unsigned delayed_before = bench.mem().delayed_reads();
+  printf("    watchdog bound %llu, read held %llu cycles, first expiry at cycle %llu\n", (unsigned long long)bound,
+         (unsigned long long)hold, (unsigned long long)expiry);
+  ran = run_target(bench, id) && run_all(bench);
+  const Job& job = bench.jobs()[id];
+  report_job(job);
+  if (!retry_stall.empty() && bench.mem().delayed_reads() == delayed_before)
+    bench.fail("the retry issued no read of " + retry_stall + ", so its load was never held");
+  if (job.completed && job.cpl_aw_cycle <= bench.mem().last_delayed_beat())
+    bench.fail("completion AW at cycle " + std::to_string(job.cpl_aw_cycle) + ", before the held read answered at " +
+               std::to_string(bench.mem().last_delayed_beat()));
+  check_result_memory(bench, id);
+
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  const uint32_t expiries = after.get(uint32_t(R_CNT_WDOG)) - before.get(uint32_t(R_CNT_WDOG));
+  const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  const uint32_t want_expiries = retry_stall.empty() ? 1 : 2;
+  if (expiries != want_expiries)
+    bench.fail("CNT_WDOG rose by " + std::to_string(expiries) + ", expected " + std::to_string(want_expiries));
+  if (job.completed && bool(job.record.flags & 1) != bool(retry))
+    bench.fail("completion RETRIED flag " + std::to_string(job.record.flags & 1) + " against a CNT_RETRY rise of " +
+               std::to_string(retry));
+  if (retry > 1) bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " for one job");
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    if (addr != uint32_t(R_CNT_WDOG) && addr != uint32_t(R_CNT_RETRY) && after.get(addr) != before.get(addr))
+      bench.fail("counter at " + hex(addr) + " moved, expected watchdog and retry counts only");
+  }
+  accept_counts(bench, uint32_t(R_CNT_WDOG), before.get(uint32_t(R_CNT_WDOG)) + expiries);
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retry);
+  if (!ran) {
+    print_events(c);
+    return finish(bench, false);
+  }
+
+  // the ring and the scrubbed context serve a new job
+  bench.mem().clear_errors();
+  bench.mem().clear_read_delays();
+  bench.reg_write(R_WD_ALLOW, 256);
+  JobSpec next = modexp_spec(rng, s, spec.window, spec.x_bits);
+  bench.add_job(0, build(bench, placer, next, kTargetTag + 1), "after the target");
+  ran = run_all(bench);
+  return finish_idle(c, bench, ran);
+}
+
+// A WATCHDOG EXPIRY IN THE CYCLE OF RELEASE
+
+// With WD_ALLOW at 0 the exponent read of a MODEXP is held so long that the
+// watchdog count reaches its bound close to the cycle in which the result's
+// first AW rises (st_released). `hold` sets that read's delay, and `aim` the
+// wanted cycle of the expiry from that AW, so that a change of the job's
+// timing shows as a failure instead of a case that no longer meets the
+// release. The interface leaves free which side of the release the expiry
+// falls on. Before it, the job is stopped and retried (OK with RETRIED, or
+// in the second attempt FAULT_WATCHDOG and no result). After it, nothing is
+// acted on (OK, the result written once). With attempts=2 the first attempt
+// meets an expiry during its load, and `retry_hold` delays the retry's read.
+unsigned test_release_meets(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  bench.reset(8);
+  setup_rings(bench, 1, 0);
+  bench.reg_write(R_WD_ALLOW, 0);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+  const unsigned s = unsigned(c.get("s", 2));
+  const unsigned attempts = unsigned(c.get("attempts", 1));
+  const long aim = c.get("aim", 0);
+
+  JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 2)), unsigned(c.get("xbits", 16)));
+  Descriptor d = build(bench, placer, spec, kTargetTag);
+  const uint64_t bound = watchdog_bound(d);
+  const uint64_t x_addr = d.ptr(D_PTR_X), x_length = (spec.x_bits + 7) / 8;
+  const uint64_t hold = uint64_t(c.get("hold", 0));
+  const uint64_t first_hold = attempts > 1 ? bound + 20000 : hold;
+  bench.mem().add_read_delay({x_addr, x_addr + x_length, first_hold, 1u});
+  const int id = bench.add_job(0, d, c.name + " target");
+  Job& job = bench.jobs()[id];
+  job.flags_either = attempts == 1;
+  if (attempts > 1) job.expected_flags = 1;
+  const std::vector<uint8_t> result_before = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
+
+  std::vector<uint64_t> expiries;
+  uint64_t first_ar_event = 0;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_EXPIRE && (expiries.empty() || e.cycle > expiries.back() + 1)) expiries.push_back(e.cycle);
+    if (e.kind == EV_AR && !first_ar_event) first_ar_event = e.cycle;
+  };
+  Counters before = read_counters(bench);
+  if (attempts > 1) {
+    if (!bench.run_until([&] { return !expiries.empty(); }, 3 * first_hold)) {
+      bench.fail("no watchdog expiry in the first attempt's load");
+      return finish(bench, false);
+    }
+    bench.mem().add_read_delay({x_addr, x_addr + x_length, uint64_t(c.get("retry_hold", 0)), 1u});
+  }
+
+  // A second attempt whose expiry comes before its release ends with
+  // FAULT_WATCHDOG and no result. Once that expiry is seen with no result AW
+  // yet, either status is taken, and the result bytes are judged below.
+  const uint64_t limit = 4 * bound + 3 * first_hold + 100000;
+  bool ran = bench.run_until([&] { return expiries.size() >= attempts || job.result_started || job.completed; }, limit);
+  if (ran && attempts > 1 && !job.result_started && !job.completed) {
+    job.expect.status = ST_FAULT_WATCHDOG;
+    job.alternative_status = ST_OK;
+  }
+  ran = ran && bench.run_until([&] { return job.completed; }, limit);
+  if (!ran) bench.fail("the target never completed");
+  report_job(job);
+  // The bound module and the memory number cycles apart, so the expiry is
+  // moved onto the memory's count by the first descriptor AR, which both see.
+  const uint64_t release = job.result_aw_cycle;
+  const int64_t skew = int64_t(job.fetch_cycle - job.fetch_wait) - int64_t(first_ar_event);
+  for (uint64_t& cycle : expiries) cycle = uint64_t(int64_t(cycle) + skew);
+  const uint64_t last_expiry = expiries.empty() ? 0 : expiries.back();
+  printf("    first descriptor AR at cycle %llu by the memory, %lld cycles from the bound module's count\n",
+         (unsigned long long)(job.fetch_cycle - job.fetch_wait), (long long)skew);
+  printf("    watchdog bound %llu, first read held %llu cycles, expiries at", (unsigned long long)bound,
+         (unsigned long long)first_hold);
+  for (uint64_t cycle : expiries) printf(" %llu", (unsigned long long)cycle);
+  printf(", first result AW at %llu\n", (unsigned long long)release);
+  if (expiries.size() < attempts) bench.fail("no watchdog expiry near the release");
+  else if (!job.result_started) {
+    printf("    no result written\n");
+  } else if (long(last_expiry) - long(release) != aim) {
+    bench.fail("the last expiry came " + std::to_string(long(last_expiry) - long(release)) +
+               " cycles from the first result AW, not " + std::to_string(aim) + ", so hold no longer meets the release");
+  }
+
+  // Both sides of the release are right, each with its own counts.
+  Counters after = read_counters(bench);
+  printf("    counters %s\n", counter_text(after).c_str());
+  const uint32_t expiry_count = after.get(uint32_t(R_CNT_WDOG)) - before.get(uint32_t(R_CNT_WDOG));
+  const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
+  const bool retried = job.completed && (job.record.flags & 1);
+  const std::vector<uint8_t> result_after = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
+  if (job.completed) {
+    const bool ok = job.record.status == ST_OK;
+    if (!ok && !(attempts > 1 && job.record.status == ST_FAULT_WATCHDOG))
+      bench.fail(std::string("completion ") + status_name(job.record.status) + ", expected OK" +
+                 (attempts > 1 ? " or FAULT_WATCHDOG" : ""));
+    if (!ok && result_after != result_before) bench.fail("result bytes written for a job that ended with a fault");
+    if (ok && result_after != job.expect.result) bench.fail("result memory does not hold the model's result");
+    if (bool(retry) != retried)
+      bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " against RETRIED " + std::to_string(retried));
+    if (attempts == 1 && retried && expiry_count != 1) bench.fail("RETRIED with no expiry counted");
+  }
+  if (expiry_count > attempts) bench.fail("CNT_WDOG rose by " + std::to_string(expiry_count));
+  for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) {
+    if (addr != uint32_t(R_CNT_WDOG) && addr != uint32_t(R_CNT_RETRY) && after.get(addr) != before.get(addr))
+      bench.fail("counter at " + hex(addr) + " moved, expected watchdog and retry counts only");
+  }
+  accept_counts(bench, uint32_t(R_CNT_WDOG), before.get(uint32_t(R_CNT_WDOG)) + expiry_count);
+  accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retry);
+  ran = ran && run_all(bench);
+  return finish_idle(c, bench, ran);
+}
+
 }  // namespace
 
 void register_fault_tests() {
@@ -1917,4 +2407,7 @@ void register_fault_tests() {
   test_registry()["fault_flip"] = test_flip;
   test_registry()["fault_store_phase"] = test_store_phase;
   test_registry()["fault_after_release"] = test_after_release;
+  test_registry()["fault_meet_command"] = test_meet_command;
+  test_registry()["fault_load_meets"] = test_load_meets;
+  test_registry()["fault_release_meets"] = test_release_meets;
 }
