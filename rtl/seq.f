@@ -1,5 +1,7 @@
 rtl/ozp_exp_seq.v
 rtl/ozp_exp_ctx.v
+rtl/ozp_exp_job.v
+rtl/ozp_exp_chains.v
 rtl/ozp_exp_args.v
 rtl/ozp_exp_crt.v
 rtl/ozp_exp_fold.v

@@ -15,8 +15,6 @@ module ozp_exp_ctx_sva (
     input wire       st_rsp,
     input wire [1:0] slot_req,
     input wire [1:0] eng_drained,
-    input wire [1:0] eng_busy,
-    input wire [1:0] eng_go,
     input wire [1:0] cmd_req,
     input wire [1:0] win_req,
     input wire       det_verify,
@@ -45,10 +43,6 @@ module ozp_exp_ctx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) slot_req[0] |-> eng_drained[0]);
   assert property (@(posedge clk) disable iff (!rst_n) slot_req[1] |-> eng_drained[1]);
 
-  // a chain is asked of an engine only while it is idle
-  assert property (@(posedge clk) disable iff (!rst_n) eng_go[0] |-> !eng_busy[0]);
-  assert property (@(posedge clk) disable iff (!rst_n) eng_go[1] |-> !eng_busy[1]);
-
   // a verification mismatch never comes with a release request
   assert property (@(posedge clk) disable iff (!rst_n) det_verify |-> !rel_req);
   assert property (@(posedge clk) disable iff (!rst_n) det_verify |=> !rel_req);
@@ -76,3 +70,19 @@ module ozp_exp_ctx_sva (
 endmodule
 
 bind ozp_exp_ctx ozp_exp_ctx_sva u_ctx_sva (.*);
+
+// Chain engine invariants, bound into the chains of every context.
+module ozp_exp_chains_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [1:0] eng_go,
+    input wire [1:0] eng_busy
+);
+
+  // a chain is asked of an engine only while it is idle
+  assert property (@(posedge clk) disable iff (!rst_n) eng_go[0] |-> !eng_busy[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) eng_go[1] |-> !eng_busy[1]);
+
+endmodule
+
+bind ozp_exp_chains ozp_exp_chains_sva u_chains_sva (.*);

@@ -10,7 +10,7 @@ of the context equal in both copies.
 import re
 import sys
 
-SUBMODULES = ["ozp_exp_bound", "ozp_exp_crt", "ozp_exp_fold", "ozp_exp_engine"]
+SUBMODULES = ["ozp_exp_job", "ozp_exp_chains"]
 
 # Registers the miter treats itself, one per mutant
 MUTATED = ["base_bad_reg", "loaded_reg"]

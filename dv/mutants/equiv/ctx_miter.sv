@@ -243,22 +243,16 @@ module ctx_miter #(
   // The stateful submodules are port-only stubs. Their outputs are equal in
   // both copies as long as their inputs are, which is asserted below.
   always @(*) begin
-    assume (`GOLD.u_bound.outs == `GATE.u_bound.outs);
-    assume (`GOLD.u_crt.outs == `GATE.u_crt.outs);
-    assume (`GOLD.u_fold.outs == `GATE.u_fold.outs);
-    assume (`GOLD.u_engine0.outs == `GATE.u_engine0.outs);
-    assume (`GOLD.u_engine1.outs == `GATE.u_engine1.outs);
+    assume (`GOLD.u_job.outs == `GATE.u_job.outs);
+    assume (`GOLD.u_chains.outs == `GATE.u_chains.outs);
   end
 
   // OUTPUTS AND SUBMODULE INPUTS AFTER THE FIRST RESET
   always @(*) begin
     if (!first_reg) begin
       assert (gold_outputs == gate_outputs);
-      assert (`GOLD.u_bound.ins == `GATE.u_bound.ins);
-      assert (`GOLD.u_crt.ins == `GATE.u_crt.ins);
-      assert (`GOLD.u_fold.ins == `GATE.u_fold.ins);
-      assert (`GOLD.u_engine0.ins == `GATE.u_engine0.ins);
-      assert (`GOLD.u_engine1.ins == `GATE.u_engine1.ins);
+      assert (`GOLD.u_job.ins == `GATE.u_job.ins);
+      assert (`GOLD.u_chains.ins == `GATE.u_chains.ins);
     end
   end
 
