@@ -1,4 +1,4 @@
-// Watchdog bound, CRT and FOLD programs, ALU request select and the two chain engines of one context.
+// Watchdog bound, CRT and FOLD programs, ALU request select and chain engines of one context.
 `include "ozp_defs.vh"
 
 module ozp_exp_chains #(

@@ -185,6 +185,7 @@ module ozp_exp_ctx #(
   wire crt_done;
   wire crt_verified;
   wire fold_done;
+  wire program_phase;  // CRT or FOLD program owns the ALU
   wire program_alu_req;
   wire alu_state;
   wire running;
@@ -289,7 +290,7 @@ module ozp_exp_ctx #(
       .odd_n          (odd_n),
       .odd_p          (odd_p),
       .odd_q          (odd_q),
-      .program_phase  ((state_reg == S_CRT) | (state_reg == S_FOLD)),
+      .program_phase  (program_phase),
       .rdbl_phase     (state_reg == S_RDBL),
       .finsub_phase   (state_reg == S_FINSUB),
       .chk_op         (chk_op),
@@ -328,9 +329,9 @@ module ozp_exp_ctx #(
   );
 
   // ALU REQUESTS
+  assign program_phase = (state_reg == S_CRT) | (state_reg == S_FOLD);
   assign alu_state = (state_reg == S_CHECK) | (state_reg == S_RDBL) | (state_reg == S_FINSUB);
-  assign alu_req = ((alu_state & ~alu_sent_reg) |
-      (((state_reg == S_CRT) | (state_reg == S_FOLD)) & program_alu_req)) & ~fm_stop;
+  assign alu_req = ((alu_state & ~alu_sent_reg) | (program_phase & program_alu_req)) & ~fm_stop;
 
   // RESULT STORE
   assign st_req = (state_reg == S_STORE) & ~st_out_reg & ~fm_stop;
