@@ -70,6 +70,12 @@ Units
      - ``ozp_fault_mgr``
      - Context pool and scrub, watchdogs, detection collection, result release, retry
 
+The exponent sequencer runs one ``ozp_exp_ctx`` per context, which holds the job
+state, the loads, the argument checks, the result store and the drain. It
+contains ``ozp_exp_job`` (descriptor fields, job parameters and request lists)
+and ``ozp_exp_chains`` (watchdog bound, CRT and FOLD programs, ALU request
+select and the two chain engines).
+
 All shared constants are in ``rtl/ozp_defs.vh``. The top level ``ozp_pka`` only
 instantiates and connects the units. RAMs sit behind ``ozp_ram_sp`` and
 ``ozp_ram_2p`` (see Memories).
