@@ -48,7 +48,7 @@ module ozp_exp_chains #(
     input wire [ `OZP_LEN_W-1:0] odd_q,
 
     // ALU
-    input  wire                      program_phase,    // CRT or FOLD program owns the ALU
+    input  wire                      program_phase,  // CRT or FOLD program owns the ALU
     input  wire                      rdbl_phase,
     input  wire                      finsub_phase,
     input  wire [ `OZP_ALU_OP_W-1:0] chk_op,
@@ -57,7 +57,8 @@ module ozp_exp_chains #(
     input  wire [  `OZP_SADDR_W-1:0] chk_x,
     input  wire [  `OZP_SADDR_W-1:0] chk_m,
     input  wire [  `OZP_SADDR_W-1:0] chk_dst,
-    output wire                      program_alu_req,
+    output wire                      crt_alu_req,
+    output wire                      fold_alu_req,
     output reg  [ `OZP_ALU_OP_W-1:0] alu_op,
     output reg  [    `OZP_LEN_W-1:0] alu_len,
     output reg  [`OZP_ALU_ARG_W-1:0] alu_arg,
@@ -136,7 +137,6 @@ module ozp_exp_chains #(
   reg [POS_W-1:0] e0_top_pos;
 
   // FOLD program outputs
-  wire fold_alu_req;
   wire [`OZP_ALU_OP_W-1:0] fold_alu_op;
   wire [LW-1:0] fold_alu_len;
   wire [`OZP_ALU_ARG_W-1:0] fold_alu_arg;
@@ -155,7 +155,6 @@ module ozp_exp_chains #(
   wire fold_b_one;
 
   // CRT program outputs
-  wire crt_alu_req;
   wire [`OZP_ALU_OP_W-1:0] crt_alu_op;
   wire [LW-1:0] crt_alu_len;
   wire [`OZP_ALU_ARG_W-1:0] crt_alu_arg;
@@ -524,8 +523,6 @@ module ozp_exp_chains #(
 
   // ALU REQUESTS
   // A CRT job never enters the FOLD program, so crt picks between the two.
-  assign program_alu_req = crt ? crt_alu_req : fold_alu_req;
-
   always @(*) begin
     alu_op  = `OZP_ALU_CHECK;
     alu_len = len;
