@@ -4,6 +4,7 @@ rtl/ozp_mont_pe.v
 rtl/ozp_mont_wrap.v
 rtl/ozp_mont_check.v
 rtl/ozp_mont_issue.v
+rtl/ozp_mont_deadline.v
 rtl/ozp_mont_slot.v
 rtl/ozp_mont_array.v
 rtl/models/fakeregfile_128x64.v

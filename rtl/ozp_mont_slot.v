@@ -213,6 +213,8 @@ module ozp_mont_slot #(
   wire                      check_det;
   wire    [            1:0] check_code;
   wire                      check_wr_done;
+  wire                      result_late;
+  wire                      array_fault;
   reg                       array_det_seen_reg;
 
   // WRITER
@@ -313,15 +315,17 @@ module ozp_mont_slot #(
   assign kill       = (state_reg == ST_FLUSH);
   assign len        = len_reg;
   assign nprime     = nprime_reg;
-  assign det_valid  = (check_det || (array_det && !array_det_seen_reg)) && active;
+  assign array_fault = array_det || result_late;
+  assign det_valid  = (check_det || (array_fault && !array_det_seen_reg)) && active;
   assign det_code   = check_det ? check_code : `OZP_DET_LENGTH;
 
-  // A row or FIFO fault in the array is reported once per chain, because one
-  // upset can break the beat counts of many rows before the flush.
+  // A row or FIFO fault in the array, or a missed result deadline, is
+  // reported once per chain, because one upset can break the beat counts of
+  // many rows before the flush.
   always @(posedge clk) begin
     if (!rst_n || !active) begin
       array_det_seen_reg <= 1'b0;
-    end else if (array_det) begin
+    end else if (array_fault) begin
       array_det_seen_reg <= 1'b1;
     end
   end
@@ -683,6 +687,21 @@ module ozp_mont_slot #(
       .det_valid   (check_det),
       .det_code    (check_code),
       .done        (check_done)
+  );
+
+  // RESULT DEADLINE
+  // A product whose result rows never reach the slot, or arrive one row
+  // short, would otherwise hold the chain until the context watchdog.
+  ozp_mont_deadline u_deadline (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (!active),
+      .len         (len_reg),
+      .start       (inj_start || chain_taken),
+      .start_parity(is_parity),
+      .done        (res_take && res_last),
+      .done_parity (res_prod[0]),
+      .late        (result_late)
   );
 
   // STORE WRITER

@@ -109,8 +109,14 @@ module ozp_mont_wrap #(
   localparam F_SLOT = 0;
   localparam F_FIRST = 1;
   localparam F_LAST = 2;
-  reg     [     2:0] flag_reg       [0:DEPTH-1];
+  localparam F_PARITY = 3;  // even parity over the three flags
+  reg     [     3:0] flag_reg       [0:DEPTH-1];
   reg                open_reg;  // the last beat pushed did not end its row
+  wire               push_parity;
+  reg                push_parity_reg;  // parity of the last entry pushed
+  wire               head_parity_bad;
+  wire               head_desc_bad;
+  reg                head_bad_reg;
   wire               frag_start;
   wire               frag_close;
   wire               head_last;
@@ -326,12 +332,24 @@ module ozp_mont_wrap #(
     end
   end
 
+  // The parity is formed from the pushed flags. Closing a fragment sets a
+  // last flag that was pushed clear, so it writes the inverse of the parity
+  // that was pushed rather than one formed from the stored entry.
+  assign push_parity = in_last ^ frag_start ^ in_slot;
+
   always @(posedge clk) begin
     if (frag_close) begin
-      flag_reg[wr_ptr_reg-1'b1][F_LAST] <= 1'b1;
+      flag_reg[wr_ptr_reg-1'b1][F_LAST]   <= 1'b1;
+      flag_reg[wr_ptr_reg-1'b1][F_PARITY] <= !push_parity_reg;
     end
     if (push) begin
-      flag_reg[wr_ptr_reg] <= {in_last, frag_start, in_slot};
+      flag_reg[wr_ptr_reg] <= {push_parity, in_last, frag_start, in_slot};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      push_parity_reg <= push_parity;
     end
   end
 
@@ -487,12 +505,17 @@ module ozp_mont_wrap #(
   end
 
   // FIFO CONSISTENCY
-  // The two slot counts must add up to the entries between the pointers, and
-  // a queued row must never wait long for a beat or a held beat for its row.
-  // Either failure means a pointer, a count or a descriptor was upset. The
-  // FIFO is then emptied and both slots report a detection, because the
+  // The two slot counts must add up to the entries between the pointers, a
+  // queued row must never wait long for a beat or a held beat for its row,
+  // and every entry must match its parity when it is read. A picked row must
+  // also start at the head entry, with the slot of its descriptor. Any
+  // failure means a pointer, a count, an entry or a descriptor was upset.
+  // The FIFO is then emptied and both slots report a detection, because the
   // entries can no longer be told apart by slot and a flush of one slot
   // would leave the FIFO stuck for the other.
+  assign head_parity_bad = pop && (^flag_reg[rd_ptr_reg]);
+  assign head_desc_bad   = desc_pop && (!head_first || (head_slot != desc_slot));
+
   assign held_sum = {1'b0, slot_count_reg[0]} + {1'b0, slot_count_reg[1]};
   assign held_ptr = {1'b0, wr_ptr_reg - rd_ptr_reg};
   assign held_bad = (held_sum != {1'b0, held_ptr});
@@ -502,10 +525,12 @@ module ozp_mont_wrap #(
   always @(posedge clk) begin
     if (!rst_n || fifo_bad_reg) begin
       stall_reg    <= {STALL_W{1'b0}};
+      head_bad_reg <= 1'b0;
       fifo_bad_reg <= 1'b0;
     end else begin
       stall_reg    <= stalled ? stall_reg + 1'b1 : {STALL_W{1'b0}};
-      fifo_bad_reg <= held_bad || (stall_reg == STALL_LIMIT);
+      head_bad_reg <= head_parity_bad || head_desc_bad;
+      fifo_bad_reg <= held_bad || (stall_reg == STALL_LIMIT) || head_bad_reg;
     end
   end
 

@@ -19,9 +19,11 @@ constexpr int kDetLength = 3;
 constexpr int kPointResultWord = 0;
 constexpr int kPointHeadValid = 1;
 constexpr int kPointReadPointer = 2;
+constexpr int kPointHeadFlags = 3;
+constexpr int kPointHeadDesc = 4;
 constexpr int kPointNone = -1;
 
-enum class Aim { kNone, kResultWord, kBeatDrop, kBeatExtra, kReadPointer };
+enum class Aim { kNone, kResultWord, kBeatDrop, kBeatExtra, kReadPointer, kHeadFlags, kHeadDesc, kResultRow };
 
 struct Detection {
   int slot;
@@ -41,6 +43,9 @@ struct Plan {
   bool busy_before = false;
   // beat-extra aim: cycles without a beat at element 0 in a row
   int quiet = 0;
+  // result-row aim: the row of the slot whose result-row flag is set
+  int row = 0;
+  int slot = 0;
 };
 
 inline Plan& plan() {
@@ -76,6 +81,7 @@ extern "C" int ozp_check_case_poll(long long slot_state, long long wrap_state, l
   bool head_first = (wrap_bits >> 1) & 1u;
   bool head_last = (wrap_bits >> 2) & 1u;
   bool cut_valid = (wrap_bits >> 4) & 1u;
+  bool desc_valid = (wrap_bits >> 5) & 1u;
   int wr_ptr = static_cast<int>((wrap_bits >> 8) & 0xffu);
   int rd_ptr = static_cast<int>((wrap_bits >> 16) & 0xffu);
 
@@ -107,6 +113,16 @@ extern "C" int ozp_check_case_poll(long long slot_state, long long wrap_state, l
         point = kPointReadPointer;
       }
       break;
+    case Aim::kHeadFlags:
+      // the head entry's slot tag, while the FIFO holds an entry
+      if (wr_ptr != rd_ptr) {
+        *mask = 1;
+        point = kPointHeadFlags;
+      }
+      break;
+    case Aim::kHeadDesc:
+      if (desc_valid) point = kPointHeadDesc;
+      break;
     default:
       break;
   }
@@ -115,6 +131,19 @@ extern "C" int ozp_check_case_poll(long long slot_state, long long wrap_state, l
     p.fired_cycle = bench->cycle();
   }
   return point;
+}
+
+// Called at every falling edge by each element that has just begun a row
+extern "C" int ozp_check_case_row(int element, int row, int slot) {
+  using namespace check_cases;
+  (void)element;
+  Plan& p = plan();
+  Bench* bench = bench_ptr();
+  if (p.aim != Aim::kResultRow || p.fired || bench == nullptr || bench->cycle() < p.not_before) return 0;
+  if (row != p.row || slot != p.slot) return 0;
+  p.fired = true;
+  p.fired_cycle = bench->cycle();
+  return 1;
 }
 
 namespace check_cases {
@@ -158,6 +187,17 @@ inline std::shared_ptr<Chain> written_chain(Rng& rng, int len, int ctx, int bank
     else
       builder.add_product(kAResult, -1, kBPrev, -1, true, false, false);
   }
+  return builder.finish();
+}
+
+// Squarings chained on the previous result, as in an exponent's window
+inline std::shared_ptr<Chain> window_chain(Rng& rng, int len, int ctx, int bank, int products,
+                                           const std::string& label) {
+  auto mod = std::make_shared<Modulus>(make_modulus(rng, len, ModulusKind::kRandom));
+  ChainBuilder builder(rng, mod, ctx, bank, label);
+  int x = builder.add_data(random_below(rng, mod->n));
+  builder.add_product(kAStore, x, kBStage, x, false, false, false);
+  for (int i = 1; i < products; i++) builder.add_product(kAResult, -1, kBPrev, -1, i + 1 == products, false, false);
   return builder.finish();
 }
 
@@ -297,9 +337,53 @@ inline void read_pointer(Bench& bench) {
   expect_detection(bench, seen, name, 1, kDetLength, 8, fired);
 }
 
+// A slot tag flipped in the head entry of the wrap FIFO, or in the head row
+// descriptor, is a detection on both slots as soon as the entry is read, before
+// the beat counts or the slot counts can see it
+inline void wrap_head(Bench& bench, bool descriptor) {
+  Rng& rng = bench.rng();
+  const char* name = descriptor ? "wrap_desc_flip" : "wrap_tag_flip";
+  const int len = kNumPe >= 8 ? 33 : 9;
+  bench.set_backpressure(0);
+  auto c0 = written_chain(rng, len, 0, 0, 16, std::string(name) + "0");
+  auto c1 = written_chain(rng, len, 1, 1, 16, std::string(name) + "1");
+  std::vector<Detection> seen;
+  plan().aim = descriptor ? Aim::kHeadDesc : Aim::kHeadFlags;
+  plan().not_before = bench.cycle() + 600;
+  uint64_t fired = run_case(bench, {{0, c0}, {1, c1}}, seen, name, len);
+  // the head is read within two rows of the flip
+  const uint64_t within = 2 * len + 16;
+  expect_detection(bench, seen, name, 0, kDetLength, within, fired);
+  expect_detection(bench, seen, name, 1, kDetLength, within, fired);
+}
+
+// The result-row flag of a product's second-to-last row is set after its first
+// beat, so the row's first beat goes on to the last row and the rest leave the
+// ring as result words. The product's result never completes, and the result
+// deadline of the slot must report it long before a context watchdog would.
+inline void result_row(Bench& bench) {
+  Rng& rng = bench.rng();
+  const char* name = "result_row_flip";
+  const int len = kNumPe >= 8 ? 33 : 9;
+  bench.set_backpressure(20);
+  auto c0 = window_chain(rng, len, 0, 0, 12, std::string(name) + "0");
+  auto c1 = written_chain(rng, 65, 1, 1, 4, std::string(name) + "1");
+  std::vector<Detection> seen;
+  plan().aim = Aim::kResultRow;
+  plan().row = len - 2;
+  plan().slot = 0;
+  plan().not_before = bench.cycle() + 800;
+  uint64_t fired = run_case(bench, {{0, c0}, {1, c1}}, seen, name, 65);
+  const uint64_t deadline = static_cast<uint64_t>(len + 16) * (len + 74) + 2;
+  expect_detection(bench, seen, name, 0, kDetLength, deadline + 4 * len + 64, fired);
+  if (const Detection* d = first_of(seen, 1))
+    bench.fail("%s: slot 1 reported code %d, but its chain was not faulted", name, d->code);
+}
+
 inline const std::vector<std::string>& case_names() {
-  static const std::vector<std::string> names = {"readback_flip", "element0_beat_drop",
-                                                 "element0_beat_extra", "wrap_pointer_flip"};
+  static const std::vector<std::string> names = {"readback_flip",     "element0_beat_drop", "element0_beat_extra",
+                                                 "wrap_pointer_flip", "wrap_tag_flip",      "wrap_desc_flip",
+                                                 "result_row_flip"};
   return names;
 }
 
@@ -322,6 +406,18 @@ void run_all(Bench& bench, Report report, Wanted wanted) {
   if (wanted(names[3].c_str())) {
     read_pointer(bench);
     report(names[3].c_str());
+  }
+  if (wanted(names[4].c_str())) {
+    wrap_head(bench, false);
+    report(names[4].c_str());
+  }
+  if (wanted(names[5].c_str())) {
+    wrap_head(bench, true);
+    report(names[5].c_str());
+  }
+  if (wanted(names[6].c_str())) {
+    result_row(bench);
+    report(names[6].c_str());
   }
 }
 

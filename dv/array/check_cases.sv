@@ -1,5 +1,7 @@
 // Single flips for the array's detection cases, steered from the testbench through DPI.
-module ozp_check_cases (
+module ozp_check_cases #(
+    parameter NUM_PE = 8
+) (
     input wire clk,
     input wire rst_n
 );
@@ -8,6 +10,8 @@ module ozp_check_cases (
   localparam POINT_RESULT_WORD = 0;  // slot 0 result buffer word, index {parity, word}
   localparam POINT_HEAD_VALID = 1;  // wrap output valid register
   localparam POINT_READ_POINTER = 2;  // wrap FIFO read pointer, bits in mask
+  localparam POINT_HEAD_FLAGS = 3;  // wrap FIFO head entry, slot, first and last in mask bits 0 to 2
+  localparam POINT_HEAD_DESC = 4;  // row descriptor at the head of the wrap's queue
 
   import "DPI-C" function int ozp_check_case_poll(
     input  longint slot_state,
@@ -38,6 +42,7 @@ module ozp_check_cases (
       wrap_state[2] = ozp_mont_array.u_wrap.out_last_reg;
       wrap_state[3] = ozp_mont_array.u_wrap.out_slot_reg;
       wrap_state[4] = ozp_mont_array.u_wrap.cut_out_valid;
+      wrap_state[5] = ozp_mont_array.u_wrap.desc_valid;
       wrap_state[15:8] = ozp_mont_array.u_wrap.wr_ptr_reg;
       wrap_state[23:16] = ozp_mont_array.u_wrap.rd_ptr_reg;
       point = ozp_check_case_poll(slot_state, wrap_state, mask, index);
@@ -63,14 +68,56 @@ module ozp_check_cases (
           force ozp_mont_array.u_wrap.rd_ptr_reg = ozp_mont_array.u_wrap.rd_ptr_reg ^ mask[7:0];
           release ozp_mont_array.u_wrap.rd_ptr_reg;
         end
+        // Storage entries have no port to force, so the flip is written into
+        // the entry and stays until the entry is written again.
+        POINT_HEAD_FLAGS: begin
+          ozp_mont_array.u_wrap.flag_reg[ozp_mont_array.u_wrap.rd_ptr_reg] =
+              ozp_mont_array.u_wrap.flag_reg[ozp_mont_array.u_wrap.rd_ptr_reg] ^ {1'b0, mask[2:0]};
+        end
+        POINT_HEAD_DESC: begin
+          ozp_mont_array.u_wrap.u_desc.mem_reg[ozp_mont_array.u_wrap.u_desc.rd_ptr_reg] =
+              ~ozp_mont_array.u_wrap.u_desc.mem_reg[ozp_mont_array.u_wrap.u_desc.rd_ptr_reg];
+        end
         default: ;
       endcase
     end
   end
 
+  // RESULT-ROW FLAGS
+  // An element's flag is set in the cycle after the first beat of the row
+  // that the testbench names, so the row's later beats leave the ring as
+  // result words.
+  import "DPI-C" function int ozp_check_case_row(
+    input int element,
+    input int row,
+    input int slot
+  );
+
+  genvar element;
+  generate
+    for (element = 0; element < NUM_PE; element = element + 1) begin : g_row_flip
+      always @(negedge clk) begin
+        if (rst_n && ozp_mont_array.g_pe[element].u_pe.meta_reg[1][0] &&
+            ozp_mont_array.g_pe[element].u_pe.meta_reg[1][2] &&
+            !ozp_mont_array.g_pe[element].u_pe.result_row_reg) begin
+          if (ozp_check_case_row(
+                  element,
+                  int'(ozp_mont_array.g_pe[element].u_pe.row1_reg),
+                  int'(ozp_mont_array.g_pe[element].u_pe.meta_reg[1][1])
+              ) != 0) begin
+            force ozp_mont_array.g_pe[element].u_pe.result_row_reg = 1'b1;
+            release ozp_mont_array.g_pe[element].u_pe.result_row_reg;
+          end
+        end
+      end
+    end
+  endgenerate
+
 endmodule
 
-bind ozp_mont_array ozp_check_cases u_check_cases (
+bind ozp_mont_array ozp_check_cases #(
+    .NUM_PE(NUM_PE)
+) u_check_cases (
     .clk  (clk),
     .rst_n(rst_n)
 );

@@ -60,7 +60,11 @@ module ozp_fault_inject #(
   //         high word gives the word address, plus 256 for u_result_low.
   //  30     u_aux_alu.sa_r1_reg                                64   ALU first adder result, polled
   //         with sa_valid_reg in bit 0, op_reg in bits 8 to 15 and ctx_reg in bits 16 to 23
-  localparam NUM_POINT = 31;
+  //  31     u_wrap.flag_reg[rd_ptr_reg]                         3    head entry of the wrap FIFO,
+  //         slot tag in bit 0, first and last flags above it. Polled with the FIFO holding an
+  //         entry in bit 0 and the head entry's slot tag in bit 1.
+  localparam NUM_POINT = 32;
+  localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
   localparam ALU_SUM = 30;
@@ -242,6 +246,10 @@ module ozp_fault_inject #(
           value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_read);
           value_hi = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_idx_reg);
         end
+        WRAP_HEAD: begin
+          value_lo[0] = ozp_pka.u_mont_array.u_wrap.wr_ptr_reg != ozp_pka.u_mont_array.u_wrap.rd_ptr_reg;
+          value_lo[1] = ozp_pka.u_mont_array.u_wrap.flag_reg[ozp_pka.u_mont_array.u_wrap.rd_ptr_reg][0];
+        end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
           value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
@@ -422,6 +430,13 @@ module ozp_fault_inject #(
           force ozp_pka.u_mont_array.u_wrap.rd_ptr_reg =
               ozp_pka.u_mont_array.u_wrap.rd_ptr_reg ^ mask_lo[$bits(ozp_pka.u_mont_array.u_wrap.rd_ptr_reg)-1:0];
           release ozp_pka.u_mont_array.u_wrap.rd_ptr_reg;
+        end
+        // An entry has no port to force, so the flipped flags are written
+        // into it and stay until the entry is written again.
+        if (point == WRAP_HEAD) begin
+          ozp_pka.u_mont_array.u_wrap.flag_reg[ozp_pka.u_mont_array.u_wrap.rd_ptr_reg] =
+              ozp_pka.u_mont_array.u_wrap.flag_reg[ozp_pka.u_mont_array.u_wrap.rd_ptr_reg] ^
+              {1'b0, mask_lo[2:0]};
         end
         if (point == ALU_SUM) begin
           force ozp_pka.u_aux_alu.sa_r1_reg = ozp_pka.u_aux_alu.sa_r1_reg ^ mask_lo;

@@ -293,3 +293,33 @@ module ozp_mont_check_sva (
   cover property (@(posedge clk) disable iff (!rst_n) wr_det);
 
 endmodule
+
+// Timer rules of a slot's result deadline.
+module ozp_mont_deadline_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       clear,
+    input wire       start,
+    input wire       start_parity,
+    input wire       late,
+    input wire [1:0] running_reg,
+    input wire [1:0] expired_reg
+);
+
+  // A product of one parity starts only after the one two before it has
+  // written its result, which stopped that parity's timer
+  a_no_restart :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) start |-> !running_reg[start_parity])
+  else $error("deadline timer %0d restarted while it runs", start_parity);
+
+  a_late_expired :
+  assert property (@(posedge clk) disable iff (!rst_n) late |-> expired_reg != 2'b00)
+  else $error("deadline late without an expired timer");
+
+  a_late_once :
+  assert property (@(posedge clk) disable iff (!rst_n) late |=> !late)
+  else $error("deadline late held for two cycles");
+
+endmodule
+
+bind ozp_mont_deadline ozp_mont_deadline_sva u_deadline_sva (.*);
