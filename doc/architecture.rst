@@ -407,7 +407,7 @@ Detections of a slot:
    * - Read-back of a written result
      - RESIDUE
      - at most one per written product, before its ``chain_done``
-   * - Beat count of a row at the wrap entry or at element 0, wrap FIFO consistency
+   * - Beat count of a row at the wrap entry or at element 0, wrap FIFO consistency, result deadline
      - LENGTH
      - at most one per chain
 
@@ -434,9 +434,16 @@ it in a state that stops the other. The rule is:
   the entries between the write and read pointers, a queued row being issued
   must not find the FIFO empty for 4 cycles, and held entries must not wait 4
   cycles without a row descriptor or a row in progress.
+* Each entry carries an even parity bit over its slot tag and its first and
+  last flags. The bit is formed from the values pushed, and when a cut-short
+  row is closed later its new last flag is written with the inverse of the
+  pushed parity. The parity is checked when the entry is read. When a queued
+  row is picked, the head entry must be a first beat and carry the slot of the
+  row descriptor.
 * When any of these fails, the wrap empties the FIFO (pointers, counts, row
-  descriptors and the row in progress) in the next cycle and raises a LENGTH
-  detection on both slots. The fault manager stops both contexts, the
+  descriptors and the row in progress) and raises a LENGTH detection on both
+  slots. This takes one cycle after a count or stall failure and two after a
+  parity or descriptor mismatch. The fault manager stops both contexts, the
   sequencer flushes both slots, and both jobs are retried. A slot without a
   chain reports nothing.
 * The slot zeroes its buffers in 256 cycles after ``chain_done``, after a flush
@@ -845,9 +852,10 @@ is used twice per row two cycles apart).
 * Queued rows and the slots' first rows are picked in round robin.
 * Rows wait only at the entry to element 0. Between elements a row never
   waits.
-* Each FIFO entry keeps its beat's slot, first and last flags, and a queued
-  row is issued beat by beat with them. A row that a fault has cut short gets
-  its last flag when the next row starts or the beats stop. A fault in one
+* Each FIFO entry keeps its beat's slot, first and last flags and their
+  parity, and a queued row is issued beat by beat with them. A row that a
+  fault has cut short gets its last flag when the next row starts or the
+  beats stop. A fault in one
   slot's row therefore never moves beats of the other slot, and the per-slot
   beat counts that hold a flushed slot always return to zero.
 
@@ -887,6 +895,48 @@ Slot buffers and checks
 * Range check: each Montgomery result is compared with 2N as it streams out.
 * Length check: a second row counter per slot is compared with L when a product
   ends, so a product that ends a row early is a detection.
+* Result deadline: a product must deliver its last result word within
+  (L + 16)(L + 74) cycles of its row 0 entering the array, or the slot raises
+  a LENGTH detection.
+
+Result deadline
+---------------
+
+A row that loses its place in the ring, for example through a result-row
+flag set in the middle of a row, can leave a product that never ends. The length check then never runs, and
+only the context watchdog would see it, after hundreds of thousands of cycles.
+Each slot therefore keeps one timer per product parity. It starts when the
+product's row 0 enters the array (picked at element 0, or taken as a chained
+row) and stops at the product's last result word. It counts periods of
+L + 74 cycles, and after L + 16 periods it raises LENGTH, which is reported
+once per chain like the other array faults. The period and the limit are
+registered from ``len``, so the timer adds two small counters and an 8-bit
+compare.
+
+The bound is the watchdog's array term for one product, about L (L + 73), in
+which every row shares an element with a 65-word row of the other slot, plus
+sixteen more periods:
+
+* The timer starts only once row 0 has entered, so waits for a slot grant, for
+  the store grants of the stage loads and for earlier products to be written
+  all come before it. After row 0 has entered, a product reads only the slot's
+  own buffers and the previous result, which is already streaming.
+* Rows wait only at the entry to element 0, at most floor((L − 1) / ``NUM_PE``)
+  times per product. Entry is round robin over the wrap FIFO and the two
+  slots' first rows, and a slot has at most one row queued, so a waiting row
+  lets at most three rows of the other slot go first (the row in progress, its
+  first row and its queued row). Each takes at most 65 beats plus 5 idle,
+  chain-gap and read cycles. The length of the other slot's chain does not
+  enter.
+* A round then takes at most max(L, 4 ``NUM_PE``) + 215 cycles. Summed over the
+  rounds, with the fill and the L result words, the worst case is 81 % of the
+  bound (``NUM_PE`` = 2, L = 57). With two rows of the other slot per round,
+  which is what the round robin gives outside a product boundary of that slot,
+  it is at most 61 %.
+
+A product of one parity starts only after the product two before it has been
+written, so a timer is never restarted while it runs. A flushed slot clears
+its timers.
 
 Residue check
 -------------
