@@ -690,8 +690,8 @@ module ozp_mont_slot #(
   );
 
   // RESULT DEADLINE
-  // A product whose result rows never reach the slot, or arrive one row
-  // short, would otherwise hold the chain until the context watchdog.
+  // A product whose result never completes would otherwise hold the chain
+  // until the context watchdog expires.
   ozp_mont_deadline u_deadline (
       .clk         (clk),
       .rst_n       (rst_n),
