@@ -118,6 +118,62 @@ module ozp_aux_alu (
     end
   endfunction
 
+  // OPERATION DECODE
+  // Used on op_reg and, for the first read of an operation, on req_op.
+  function [1:0] op_slots;
+    input [OW-1:0] op;
+    begin
+      case (op)
+        `OZP_ALU_CMP, `OZP_ALU_FINSUB:                    op_slots = 2'd1;
+        `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_RADD: op_slots = 2'd2;
+        default:                                          op_slots = 2'd0;
+      endcase
+    end
+  endfunction
+
+  function [ROLE_W-1:0] op_first_role;
+    input [OW-1:0] op;
+    begin
+      case (op)
+        `OZP_ALU_NPRIME, `OZP_ALU_RDBL, `OZP_ALU_FPREP: op_first_role = ROLE_M;
+        default:                                        op_first_role = ROLE_X;
+      endcase
+    end
+  endfunction
+
+  // FOLD reads X (2 len words) and then c and k from Y
+  function [CNT_W-1:0] op_read_words;
+    input [OW-1:0] op;
+    input [LW-1:0] len;
+    begin
+      case (op)
+        `OZP_ALU_NPRIME: op_read_words = 8'd1;
+        `OZP_ALU_FOLD:   op_read_words = {len, 1'b0} + 8'd2;
+        default:         op_read_words = {1'b0, len};
+      endcase
+    end
+  endfunction
+
+  // len 1 to 127, at most 65 where the result or its operand goes through the
+  // buffer, at least 2 for RDBL, and any for NPRIME
+  function op_supported;
+    input [OW-1:0] op;
+    input [LW-1:0] len;
+    begin
+      case (op)
+        `OZP_ALU_NPRIME:                 op_supported = 1'b1;
+        `OZP_ALU_CHECK, `OZP_ALU_CMP, `OZP_ALU_FPREP: op_supported = (len != {LW{1'b0}});
+        `OZP_ALU_RDBL:                   op_supported = (len >= RDBL_LEN_MIN) && (len <= BUF_LEN_MAX);
+        `OZP_ALU_FINSUB, `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_COPY, `OZP_ALU_FOLD,
+            `OZP_ALU_RADD:
+        op_supported = (len != {LW{1'b0}}) && (len <= BUF_LEN_MAX);
+        // An undefined opcode answers at once with rsp_det set, so a job that
+        // reaches it fails instead of releasing a wrong value.
+        default:                         op_supported = 1'b0;
+      endcase
+    end
+  endfunction
+
   // REQUEST
   reg  [    ST_W-1:0] state_reg;
   reg  [      OW-1:0] op_reg;
@@ -137,7 +193,8 @@ module ozp_aux_alu (
   reg  [  ROLE_W-1:0] role_1;
   reg  [  ROLE_W-1:0] role_2;
   reg                 writes_result;
-  reg                 supported;
+  reg                 supported_reg;  // op defined and len in its range
+  wire                req_supported;
   wire                op_check;
   wire                op_cmp;
   wire                op_nprime;
@@ -152,21 +209,28 @@ module ozp_aux_alu (
   wire [   CNT_W-1:0] read_words;
   wire [   CNT_W-1:0] out_words;
   wire [   CNT_W-1:0] fold_x_words;  // 2 len, then c and k
-  wire                fold_y_word;
-  wire                len_ok;
-  wire                buffer_op;
 
   // read pass
   reg  [         1:0] slot_reg;
   reg  [   CNT_W-1:0] word_reg;
+  reg                 word_last_reg;  // word_reg is the last word of the pass
   reg  [         7:0] pass_reg;
   reg  [ DRAIN_W-1:0] drain_reg;
   reg  [  ROLE_W-1:0] slot_role;
-  reg  [OFFSET_W-1:0] slot_base;
   wire                read_valid;
   wire                read_fire;
+  wire                read_end;
   wire                slot_last;
   wire                final_pass;
+  wire                pass_restart;
+  wire [  ROLE_W-1:0] req_role;
+  wire [OFFSET_W-1:0] req_base;
+  wire [         1:0] next_slot;
+  wire [   CNT_W-1:0] next_word;
+  wire                next_word_last;
+  wire                next_fold_y;
+  reg  [  ROLE_W-1:0] next_role;
+  reg  [OFFSET_W-1:0] next_base;
 
   // response tags, aligned with the store latency
   reg                 tag0_valid_reg;
@@ -293,6 +357,7 @@ module ozp_aux_alu (
   // write pass
   reg                 sel_reg;
   reg  [   CNT_W-1:0] wr_issue_reg;
+  reg  [   CNT_W-1:0] wr_load_reg;  // words moved to the port register
   reg  [   CNT_W-1:0] wr_done_reg;
   reg                 rd_pending_reg;
   wire                out_unused_ready;  // the read credit keeps the queue from filling
@@ -300,6 +365,16 @@ module ozp_aux_alu (
   wire [      WW-1:0] out_data;
   wire [    OUT_AW:0] out_count;
   wire                write_fire;
+  wire                head_free;
+  wire                head_bypass;
+  wire                head_load;
+  wire [    OUT_AW:0] queued;
+
+  // store port register
+  reg                 port_valid_reg;
+  reg                 port_write_reg;
+  reg  [`OZP_SADDR_W-1:0] port_addr_reg;
+  reg  [      WW-1:0] port_wdata_reg;
   reg                 out_word_valid_reg;
   reg  [      WW-1:0] out_word_reg;
   reg                 out_digits_valid_reg;
@@ -352,45 +427,23 @@ module ozp_aux_alu (
   assign op_fold = op_hot_reg[`OZP_ALU_FOLD];
   assign fold_x_words = {len_reg, 1'b0};
 
-  assign read_words = op_nprime ? 8'd1 : op_fold ? fold_x_words + 8'd2 : {1'b0, len_reg};
+  assign read_words = op_read_words(op_reg, len_reg);
   assign out_words = op_nprime ? 8'd1 : op_fprep ? 8'd2 : {1'b0, len_reg};
 
-  // len 1 to 127, at most 65 where the result or its operand goes through the
-  // buffer, at least 2 for RDBL, and any for NPRIME
-  assign len_ok = op_nprime || ((len_reg != {LW{1'b0}}) && !(op_rdbl && (len_reg < RDBL_LEN_MIN))
-      && !(buffer_op && (len_reg > BUF_LEN_MAX)));
-  assign buffer_op = op_rdbl || op_finsub || op_modadd || op_modsub || op_radd || op_copy || op_fold;
-
   always @(*) begin
-    slots         = 2'd0;
-    role_0        = ROLE_X;
+    slots         = op_slots(op_reg);
+    role_0        = op_first_role(op_reg);
     role_1        = ROLE_M;
     role_2        = ROLE_M;
     writes_result = 1'b1;
-    supported     = 1'b1;
     case (op_reg)
-      `OZP_ALU_CHECK:                 writes_result = 1'b0;
-      `OZP_ALU_CMP: begin
-        slots         = 2'd1;
-        writes_result = 1'b0;
-      end
-      `OZP_ALU_NPRIME, `OZP_ALU_RDBL: role_0 = ROLE_M;
-      `OZP_ALU_FINSUB:                slots = 2'd1;
-      `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_RADD: begin
-        slots  = 2'd2;
-        role_1 = ROLE_Y;
-      end
-      `OZP_ALU_COPY, `OZP_ALU_FOLD:   ;
-      `OZP_ALU_FPREP:                 role_0 = ROLE_M;
-      // An undefined opcode answers at once with rsp_det set, so a job that
-      // reaches it fails instead of releasing a wrong value.
-      default: begin
-        writes_result = 1'b0;
-        supported     = 1'b0;
-      end
+      `OZP_ALU_CHECK, `OZP_ALU_CMP:                      writes_result = 1'b0;
+      `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_RADD: role_1 = ROLE_Y;
+      `OZP_ALU_NPRIME, `OZP_ALU_RDBL, `OZP_ALU_FINSUB, `OZP_ALU_COPY, `OZP_ALU_FOLD,
+          `OZP_ALU_FPREP:
+      ;
+      default:                                           writes_result = 1'b0;
     endcase
-    // A length outside the operation's range is refused the same way.
-    if (!len_ok) supported = 1'b0;
   end
 
   // REQUEST CAPTURE
@@ -426,34 +479,40 @@ module ozp_aux_alu (
     end
   end
 
+  assign req_supported = op_supported(req_op, req_len);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       op_hot_reg      <= {{(OPS - 1) {1'b0}}, 1'b1} << `OZP_ALU_COPY;
+      supported_reg   <= 1'b0;
       fold_y_base_reg <= {OFFSET_W{1'b0}};
     end else if (accept) begin
       op_hot_reg      <= {{(OPS - 1) {1'b0}}, 1'b1} << req_op;
+      supported_reg   <= req_supported;
       fold_y_base_reg <= req_y[OFFSET_W-1:0] - {{(OFFSET_W - LW - 1) {1'b0}}, req_len, 1'b0};
     end
   end
 
   // CONTROL
+  // The end of a read pass is the handshake of a read flagged as last one
+  // cycle ahead, so no count compare sits in front of the state register.
   assign final_pass = (pass_reg == arg_reg);
+  assign pass_restart = op_rdbl && !final_pass && (state_reg == ST_DRAIN) && (drain_reg == DRAIN_LAST);
 
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
       ST_IDLE:   if (req_valid) state_next = ST_READ;
       ST_READ: begin
-        if (!supported) state_next = ST_RESP;
-        else if ((word_reg == read_words) || (read_fire && slot_last && (word_reg == read_words - 1'b1)))
-          state_next = ST_DRAIN;
+        if (!supported_reg) state_next = ST_RESP;
+        else if (read_fire && read_end) state_next = ST_DRAIN;
       end
       ST_DRAIN: begin
         if (drain_reg == DRAIN_LAST) begin
           if (!writes_result) state_next = ST_RESP;
           else if (op_nprime) state_next = ST_NEWTON;
           else if (op_fold) state_next = ST_FOLD;
-          else if (op_rdbl && !final_pass) state_next = ST_READ;
+          else if (pass_restart) state_next = ST_READ;
           else state_next = ST_WRITE;
         end
       end
@@ -481,7 +540,7 @@ module ozp_aux_alu (
       zero_reg  <= wipe ? zero_reg + 1'b1 : {BUF_AW{1'b0}};
       if (accept) begin
         pass_reg <= 8'd0;
-      end else if ((state_reg == ST_DRAIN) && (state_next == ST_READ)) begin
+      end else if (pass_restart) begin
         pass_reg <= pass_reg + 1'b1;
       end
     end
@@ -491,37 +550,61 @@ module ozp_aux_alu (
 
   // READ ISSUE
   // Reads go out back to back and their words come back in order, so the
-  // tags only have to follow the fixed store latency.
-  // FOLD reads X (2 len words) and then c and k from Y.
-  assign fold_y_word = op_fold && (word_reg >= fold_x_words);
-
+  // tags only have to follow the fixed store latency. slot_reg and word_reg
+  // name the read in the port register, and the read after it is formed
+  // here and loaded at its handshake.
   always @(*) begin
     case (slot_reg)
-      2'd0:    slot_role = fold_y_word ? ROLE_Y : role_0;
+      2'd0:    slot_role = (op_fold && (word_reg >= fold_x_words)) ? ROLE_Y : role_0;
       2'd1:    slot_role = role_1;
       default: slot_role = role_2;
-    endcase
-    case (slot_role)
-      ROLE_X:  slot_base = x_reg;
-      ROLE_Y:  slot_base = op_fold ? fold_y_base_reg : y_reg;
-      default: slot_base = m_reg;
     endcase
   end
 
   assign slot_last  = (slot_reg == slots);
-  assign read_valid = (state_reg == ST_READ) && supported && (word_reg != read_words);
+  assign read_end   = slot_last && word_last_reg;
+  assign read_valid = port_valid_reg && !port_write_reg;
   assign read_fire  = read_valid && sreq_ready;
+
+  // next read
+  assign next_slot = slot_last ? 2'd0 : slot_reg + 1'b1;
+  assign next_word = slot_last ? word_reg + 1'b1 : word_reg;
+  assign next_word_last = slot_last ? (word_reg + 8'd2 == read_words) : word_last_reg;
+  assign next_fold_y = op_fold && (next_word >= fold_x_words);
+
+  always @(*) begin
+    case (next_slot)
+      2'd0:    next_role = next_fold_y ? ROLE_Y : role_0;
+      2'd1:    next_role = role_1;
+      default: next_role = role_2;
+    endcase
+    case (next_role)
+      ROLE_X:  next_base = x_reg;
+      ROLE_Y:  next_base = op_fold ? fold_y_base_reg : y_reg;
+      default: next_base = m_reg;
+    endcase
+  end
+
+  // first read of an operation, decoded from the request
+  assign req_role = op_first_role(req_op);
+  assign req_base = (req_role == ROLE_M) ? req_m[OFFSET_W-1:0] : req_x[OFFSET_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_reg <= 2'd0;
-      word_reg <= {CNT_W{1'b0}};
-    end else if (state_reg != ST_READ) begin
-      slot_reg <= 2'd0;
-      word_reg <= {CNT_W{1'b0}};
-    end else if (read_fire) begin
-      slot_reg <= slot_last ? 2'd0 : slot_reg + 1'b1;
-      if (slot_last) word_reg <= word_reg + 1'b1;
+      slot_reg      <= 2'd0;
+      word_reg      <= {CNT_W{1'b0}};
+      word_last_reg <= 1'b0;
+    end else begin
+      if (state_reg != ST_READ) begin
+        slot_reg <= 2'd0;
+        word_reg <= {CNT_W{1'b0}};
+      end else if (read_fire) begin
+        slot_reg <= next_slot;
+        word_reg <= next_word;
+      end
+      if (accept) word_last_reg <= (op_read_words(req_op, req_len) == 8'd1);
+      else if (pass_restart) word_last_reg <= (read_words == 8'd1);
+      else if (read_fire) word_last_reg <= next_word_last;
     end
   end
 
@@ -877,7 +960,7 @@ module ozp_aux_alu (
     buf_rd_en   = 1'b0;
     buf_rd_addr = {BUF_AW{1'b0}};
     if (state_reg == ST_WRITE) begin
-      buf_rd_en   = (wr_issue_reg != out_words) && ({1'b0, out_count} + {2'b0, rd_pending_reg} < OUT_DEPTH);
+      buf_rd_en   = (wr_issue_reg != out_words) && ({1'b0, queued} + {2'b0, rd_pending_reg} < OUT_DEPTH);
       buf_rd_addr = (sel_reg ? REGION_B : {BUF_AW{1'b0}}) + wr_issue_reg;
     end else if (state_reg == ST_FOLD) begin
       buf_rd_en   = fold_rd_en;
@@ -918,18 +1001,29 @@ module ozp_aux_alu (
   );
 
   // WRITE PASS
+  // The port register is the head of the output queue. A word read from the
+  // buffer goes straight into it when it is free and the queue is empty, so
+  // the first write leaves two cycles after the first buffer read.
+  assign head_free   = (state_reg == ST_WRITE) && (!port_valid_reg || write_fire);
+  assign head_bypass = head_free && !out_valid && rd_pending_reg;
+  assign head_load   = head_free && (out_valid || rd_pending_reg);
+  assign queued      = out_count + {{OUT_AW{1'b0}}, port_valid_reg && port_write_reg};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_issue_reg   <= {CNT_W{1'b0}};
+      wr_load_reg    <= {CNT_W{1'b0}};
       wr_done_reg    <= {CNT_W{1'b0}};
       rd_pending_reg <= 1'b0;
     end else if (state_reg != ST_WRITE) begin
       wr_issue_reg   <= {CNT_W{1'b0}};
+      wr_load_reg    <= {CNT_W{1'b0}};
       wr_done_reg    <= {CNT_W{1'b0}};
       rd_pending_reg <= 1'b0;
     end else begin
       rd_pending_reg <= buf_rd_en;
       if (buf_rd_en) wr_issue_reg <= wr_issue_reg + 1'b1;
+      if (head_load) wr_load_reg <= wr_load_reg + 1'b1;
       if (write_fire) wr_done_reg <= wr_done_reg + 1'b1;
     end
   end
@@ -942,23 +1036,53 @@ module ozp_aux_alu (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (wipe),
-      .in_valid (rd_pending_reg),
+      .in_valid (rd_pending_reg && !head_bypass),
       .in_ready (out_unused_ready),
       .in_data  (buf_rd_data),
       .out_valid(out_valid),
-      .out_ready(sreq_ready && (state_reg == ST_WRITE)),
+      .out_ready(head_free),
       .out_data (out_data),
       .count    (out_count)
   );
 
-  assign write_fire = out_valid && sreq_ready && (state_reg == ST_WRITE);
+  assign write_fire = port_valid_reg && port_write_reg && sreq_ready;
 
   // STORE PORT
-  assign sreq_valid = read_valid || ((state_reg == ST_WRITE) && out_valid);
-  assign sreq_write = (state_reg == ST_WRITE);
-  assign sreq_addr  = (state_reg == ST_WRITE) ? {ctx_reg, dst_reg + {{(OFFSET_W - CNT_W) {1'b0}}, wr_done_reg}}
-                                            : {ctx_reg, slot_base + {{(OFFSET_W - CNT_W) {1'b0}}, word_reg}};
-  assign sreq_wdata = (state_reg == ST_WRITE) ? out_data : {WW{1'b0}};
+  // Valid, write, address and data come straight from this register, because
+  // the store's bank arbiters, and through them the other ports' ready, sit
+  // behind them in the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      port_valid_reg <= 1'b0;
+      port_write_reg <= 1'b0;
+      port_addr_reg  <= {`OZP_SADDR_W{1'b0}};
+      port_wdata_reg <= {WW{1'b0}};
+    end else if (accept) begin
+      port_valid_reg <= req_supported;
+      port_write_reg <= 1'b0;
+      port_addr_reg  <= {req_ctx, req_base};
+      port_wdata_reg <= {WW{1'b0}};
+    end else if (pass_restart) begin
+      port_valid_reg <= 1'b1;
+      port_write_reg <= 1'b0;
+      port_addr_reg  <= {ctx_reg, m_reg};
+    end else if (read_fire) begin
+      port_valid_reg <= !read_end;
+      port_addr_reg  <= {ctx_reg, next_base + {{(OFFSET_W - CNT_W) {1'b0}}, next_word}};
+    end else if (head_free) begin
+      port_valid_reg <= head_load;
+      port_write_reg <= head_load;
+      port_addr_reg  <= {ctx_reg, dst_reg + {{(OFFSET_W - CNT_W) {1'b0}}, wr_load_reg}};
+      if (out_valid) port_wdata_reg <= out_data;
+      else if (rd_pending_reg) port_wdata_reg <= buf_rd_data;
+      else port_wdata_reg <= {WW{1'b0}};
+    end
+  end
+
+  assign sreq_valid = port_valid_reg;
+  assign sreq_write = port_write_reg;
+  assign sreq_addr  = port_addr_reg;
+  assign sreq_wdata = port_wdata_reg;
 
   // RESULT RESIDUE
   always @(posedge clk) begin
@@ -970,7 +1094,7 @@ module ozp_aux_alu (
       acc_out_reg          <= {ACC_W{1'b0}};
     end else begin
       out_word_valid_reg   <= write_fire;
-      out_word_reg         <= out_data;
+      out_word_reg         <= port_wdata_reg;
       out_digits_valid_reg <= out_word_valid_reg;
       out_digits_reg       <= digit_sum(out_word_reg);
       if (out_digits_valid_reg) begin
@@ -1059,14 +1183,14 @@ module ozp_aux_alu (
 
   // A folded value at or above 2M is a range detection. A residue mismatch in
   // the same operation takes precedence, as in the array.
-  assign rsp_det = det_reg || !supported || (op_fold && (fold_range_bad || fold_arg_bad_reg));
+  assign rsp_det = det_reg || !supported_reg || (op_fold && (fold_range_bad || fold_arg_bad_reg));
   assign rsp_det_range = op_fold && fold_range_bad && !det_reg;
 
   assign rsp_flags[`OZP_AF_ZERO] = op_check && flag_zero_reg;
   assign rsp_flags[`OZP_AF_ODD] = op_check && flag_odd_reg;
   assign rsp_flags[`OZP_AF_TOPNZ] = op_check && flag_topnz_reg;
   assign rsp_flags[`OZP_AF_SMALL] = op_check && flag_low_small_reg && flag_high_zero_reg;
-  assign rsp_flags[`OZP_AF_LT] = op_cmp && supported && !carry1_reg;
+  assign rsp_flags[`OZP_AF_LT] = op_cmp && supported_reg && !carry1_reg;
   assign rsp_flags[`OZP_AF_EQ] = op_cmp && flag_eq_reg;
   assign rsp_flags[`OZP_AF_FOLDOK] = op_fprep && fp_foldok;
 
