@@ -932,6 +932,17 @@ result from the buffer to the store in a write pass.
 * Read pass. Reads go out back to back, up to three per word (X, Y, M in the
   order the operation needs). Tags that follow the fixed store latency of three
   cycles turn the returning words into a tuple per word index.
+* Store port register. The store's bank arbiters, and through them the ready
+  of the other ports, see the ALU's valid, write, address and write data in the
+  same cycle, so all four come straight from one register. At each read
+  handshake the register takes the next read, formed one cycle ahead from the
+  word and slot counters. The first read of an operation is decoded from the
+  request itself, so reads still go out back to back and no cycle count
+  changes. The read pass ends at the handshake of a read already marked as the
+  last one, and no word count is compared in front of the state register.
+* Write pass. The port register is the head of a four-word output queue. A
+  buffer word goes straight into it when it is free and the queue is empty,
+  so the first write still leaves two cycles after the first buffer read.
 * Two adders in two stages. The first forms X + Y, X − Y or X − M, the second
   S − M, S − 2M (RADD, with M shifted left by one bit across words), D + M, or
   the doubling and trial subtraction of RDBL. Operations with two candidate

@@ -31,11 +31,32 @@ module ozp_aux_alu_sva (
     input logic [63:0] sb_a_reg,
     input logic [63:0] sb_b_reg,
     input logic [63:0] hold_reg,
-    input logic [2:0]  pass_step_reg
+    input logic [2:0]  pass_step_reg,
+    input logic [1:0]  ctx_reg,
+    input logic [11:0] x_reg,
+    input logic [11:0] y_reg,
+    input logic [11:0] m_reg,
+    input logic [11:0] dst_reg,
+    input logic [11:0] fold_y_base_reg,
+    input logic        op_fold,
+    input logic [1:0]  slot_role,
+    input logic [7:0]  word_reg,
+    input logic        word_last_reg,
+    input logic [7:0]  read_words,
+    input logic [7:0]  wr_done_reg
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_READ = 4'd1;
   localparam logic [3:0] ST_CHECK = 4'd5;
+  localparam logic [3:0] ST_WRITE = 4'd4;
+  localparam logic [1:0] ROLE_X = 2'd0;
+  localparam logic [1:0] ROLE_Y = 2'd1;
+
+  logic [11:0] read_base;
+
+  assign read_base = (slot_role == ROLE_X) ? x_reg
+      : (slot_role == ROLE_Y) ? (op_fold ? fold_y_base_reg : y_reg) : m_reg;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -46,6 +67,14 @@ module ozp_aux_alu_sva (
                                   && $stable(sreq_addr) && (!sreq_write || $stable(sreq_wdata)));
   a_srsp_latency: assert property (srsp_valid |-> $past(sreq_valid && sreq_ready && !sreq_write, 3));
   a_read_answered: assert property (sreq_valid && sreq_ready && !sreq_write |-> ##3 srsp_valid);
+
+  // STORE PORT REGISTER AGAINST THE PASS COUNTERS
+  a_port_read: assert property (sreq_valid && !sreq_write |-> state_reg == ST_READ
+                                && sreq_addr == {ctx_reg, read_base + 12'(word_reg)}
+                                && sreq_wdata == '0);
+  a_port_write: assert property (sreq_valid && sreq_write |-> state_reg == ST_WRITE
+                                 && sreq_addr == {ctx_reg, dst_reg + 12'(wr_done_reg)});
+  a_last_word: assert property (sreq_valid && !sreq_write |-> word_last_reg == (word_reg == read_words - 8'd1));
 
   // REQUEST AND RESPONSE
   a_rsp_pulse: assert property (rsp_valid |=> !rsp_valid);
