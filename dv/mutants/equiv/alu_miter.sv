@@ -190,8 +190,10 @@ module alu_miter #(
       assert (u_gold.m_reg == u_gate.m_reg);
       assert (u_gold.dst_reg == u_gate.dst_reg);
       assert (u_gold.top_mask_reg == u_gate.top_mask_reg);
+      assert (u_gold.supported_reg == u_gate.supported_reg);
       assert (u_gold.slot_reg == u_gate.slot_reg);
       assert (u_gold.word_reg == u_gate.word_reg);
+      assert (u_gold.word_last_reg == u_gate.word_last_reg);
       assert (u_gold.pass_reg == u_gate.pass_reg);
       assert (u_gold.drain_reg == u_gate.drain_reg);
       assert (u_gold.tag0_valid_reg == u_gate.tag0_valid_reg);
@@ -251,8 +253,13 @@ module alu_miter #(
       assert (u_gold.fold_arg_bad_reg == u_gate.fold_arg_bad_reg);
       assert (u_gold.sel_reg == u_gate.sel_reg);
       assert (u_gold.wr_issue_reg == u_gate.wr_issue_reg);
+      assert (u_gold.wr_load_reg == u_gate.wr_load_reg);
       assert (u_gold.wr_done_reg == u_gate.wr_done_reg);
       assert (u_gold.rd_pending_reg == u_gate.rd_pending_reg);
+      assert (u_gold.port_valid_reg == u_gate.port_valid_reg);
+      assert (u_gold.port_write_reg == u_gate.port_write_reg);
+      assert (u_gold.port_addr_reg == u_gate.port_addr_reg);
+      assert (u_gold.port_wdata_reg == u_gate.port_wdata_reg);
       assert (u_gold.out_word_valid_reg == u_gate.out_word_valid_reg);
       assert (u_gold.out_word_reg == u_gate.out_word_reg);
       assert (u_gold.out_digits_valid_reg == u_gate.out_digits_valid_reg);
@@ -270,6 +277,12 @@ module alu_miter #(
       assert (u_gold.pass_diff_reg == u_gate.pass_diff_reg);
       assert (u_gold.pass_expected_reg == u_gate.pass_expected_reg);
       assert (u_gold.pass_det_reg == u_gate.pass_det_reg);
+      // A read is presented only in a read pass of a supported operation,
+      // so none is accepted while the tags are wiped.
+      assert (!u_gold.port_valid_reg || u_gold.port_write_reg
+              || ((u_gold.state_reg == 4'd1) && u_gold.supported_reg));
+      assert ((u_gold.state_reg != 4'd2) || u_gold.supported_reg);
+      assert (u_gold.op_hot_reg == (11'd1 << u_gold.op_reg));
       if (MUTANT == 22) begin
         assert (u_gold.len_reg == u_gate.len_reg);
         assert ((u_gold.tag0_last_reg == u_gate.tag0_last_reg) || !pending_reg[0]);
