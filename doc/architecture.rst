@@ -970,6 +970,28 @@ result from the buffer to the store in a write pass.
   cycles after its write, and the wipe runs one cycle longer than the buffer so
   that its last write has landed before the next request.
 
+Stuck state
+-----------
+
+We end an operation whose control state is stuck, so that a single upset in
+the ALU cannot hold every context at its ALU grant. The ALU counts the cycles
+spent in its current state. A state code outside the defined set, or any state
+other than idle and wipe held for 4,096 cycles, is taken as stuck. No healthy
+operation comes near that limit, because the longest state is the read pass
+of a 127-word CMP, at most 1,524 cycles when every access waits five cycles.
+
+* A store request already presented is let through its handshake first.
+* When an accepted operation has not been answered, the ALU answers it with
+  ``alu_rsp_det`` set and ``alu_rsp_det_range`` clear. The fault manager
+  counts it as a residue detection, and the owner is retried or failed.
+* In every case the full 131-cycle wipe follows, and the ALU returns to idle.
+  A code outside the set with no operation held is wiped without an answer.
+
+Note that a flip that moves the idle state to another defined state is not
+always caught this way. From the drain, Newton, write, check or response state
+the ALU can write over the last operation's destination and
+answer that operation's context, which does not expect an answer.
+
 Checks
 ------
 

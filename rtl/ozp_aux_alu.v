@@ -84,6 +84,11 @@ module ozp_aux_alu (
   localparam [ST_W-1:0] ST_ZERO = 4'd7;  // buffer and registers wiped
   localparam [ST_W-1:0] ST_FOLD = 4'd8;  // three folds in the buffer
 
+  // No state but IDLE is held this long by a healthy operation, even with
+  // every store access waiting its five cycles (CMP of 127 words, 1,524).
+  localparam DWELL_W = 12;
+  localparam [DWELL_W-1:0] DWELL_LIMIT = {DWELL_W{1'b1}};
+
   // OPERAND ROLES
   localparam ROLE_W = 2;
   localparam [ROLE_W-1:0] ROLE_X = 2'd0;
@@ -402,6 +407,15 @@ module ozp_aux_alu (
   wire                wipe;
   reg  [    ST_W-1:0] state_next;
 
+  // stuck state
+  reg  [    ST_W-1:0] state_last_reg;
+  reg  [ DWELL_W-1:0] dwell_reg;
+  reg                 owned_reg;  // an accepted operation is not yet answered
+  reg                 abort_reg;  // the operation was ended as stuck
+  wire                illegal_state;
+  wire                stuck;
+  wire                abort;
+
   assign addr_unused_ctx = {
     req_x[`OZP_SADDR_W-1:OFFSET_W],
     req_y[`OZP_SADDR_W-1:OFFSET_W],
@@ -522,8 +536,41 @@ module ozp_aux_alu (
       ST_CHECK:  if (check_reg == CHECK_LAST) state_next = ST_RESP;
       ST_RESP:   state_next = ST_ZERO;
       // one cycle more than the buffer has words, for the write register
-      default:   if (!writes_result || (zero_reg == BUF_DONE)) state_next = ST_IDLE;
+      ST_ZERO: begin
+        if ((!writes_result && !abort_reg) || (zero_reg == BUF_DONE)) state_next = ST_IDLE;
+      end
+      default:   ;
     endcase
+
+    // A stuck operation is answered with a detection, so its owner retries
+    // or fails it and the other contexts get the ALU back.
+    if (abort) state_next = owned_reg ? ST_RESP : ST_ZERO;
+  end
+
+  // STUCK STATE
+  // A state code outside the set, or any state but IDLE and ZERO held for
+  // DWELL_LIMIT cycles, ends the operation and runs the full wipe. A store
+  // request already presented is first let through its handshake.
+  assign illegal_state = (state_reg > ST_FOLD);
+  assign stuck = illegal_state || ((dwell_reg == DWELL_LIMIT) && (state_reg == state_last_reg)
+      && (state_reg != ST_IDLE) && (state_reg != ST_ZERO));
+  assign abort = stuck && (!port_valid_reg || sreq_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_last_reg <= ST_ZERO;
+      dwell_reg      <= {DWELL_W{1'b0}};
+      owned_reg      <= 1'b0;
+      abort_reg      <= 1'b0;
+    end else begin
+      state_last_reg <= state_reg;
+      if ((state_reg != state_last_reg) || (state_reg == ST_IDLE)) dwell_reg <= {DWELL_W{1'b0}};
+      else if (dwell_reg != DWELL_LIMIT) dwell_reg <= dwell_reg + 1'b1;
+      if (accept) owned_reg <= 1'b1;
+      else if (state_reg == ST_RESP) owned_reg <= 1'b0;
+      if (accept) abort_reg <= 1'b0;
+      else if (abort) abort_reg <= 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -932,7 +979,7 @@ module ozp_aux_alu (
     buf_wr_addr = {BUF_AW{1'b0}};
     buf_wr_data = {WW{1'b0}};
     if (wipe) begin
-      buf_wr_en   = writes_result && (zero_reg <= BUF_LAST);
+      buf_wr_en   = (writes_result || abort_reg) && (zero_reg <= BUF_LAST);
       buf_wr_addr = zero_reg;
     end else if ((state_reg == ST_NEWTON) && np_done) begin
       buf_wr_en   = !np_written_reg;
@@ -1052,7 +1099,7 @@ module ozp_aux_alu (
   // the store's bank arbiters, and through them the other ports' ready, sit
   // behind them in the same cycle.
   always @(posedge clk) begin
-    if (!rst_n || wipe) begin
+    if (!rst_n || wipe || abort) begin
       port_valid_reg <= 1'b0;
       port_write_reg <= 1'b0;
       port_addr_reg  <= {`OZP_SADDR_W{1'b0}};
@@ -1183,8 +1230,9 @@ module ozp_aux_alu (
 
   // A folded value at or above 2M is a range detection. A residue mismatch in
   // the same operation takes precedence, as in the array.
-  assign rsp_det = det_reg || !supported_reg || (op_fold && (fold_range_bad || fold_arg_bad_reg));
-  assign rsp_det_range = op_fold && fold_range_bad && !det_reg;
+  assign rsp_det = det_reg || abort_reg || !supported_reg
+      || (op_fold && (fold_range_bad || fold_arg_bad_reg));
+  assign rsp_det_range = op_fold && fold_range_bad && !det_reg && !abort_reg;
 
   assign rsp_flags[`OZP_AF_ZERO] = op_check && flag_zero_reg;
   assign rsp_flags[`OZP_AF_ODD] = op_check && flag_odd_reg;

@@ -12,9 +12,14 @@ module ozp_alu_fault_inject (
   //  3      buf_wr_data_reg     buf_wr_en_reg, no wipe     buffer write of an operation
   //  4      tup_a_reg           tup_valid_reg              first adder operand
   //  5      sa_r1_reg           sa_valid_reg               first adder result
-  localparam NUM_POINT = 6;
+  //  6      state_reg           state IDLE                 control state, no operation held
+  //  7      state_reg           state DRAIN                control state after a read pass
+  //  8      u_fold.state_reg    fold running               fold engine state
+  localparam NUM_POINT = 9;
   localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_DRAIN = 4'd2;
   localparam logic [3:0] ST_ZERO = 4'd7;
+  localparam logic [1:0] FOLD_RUN = 2'd1;
 
   import "DPI-C" function int ozp_alu_fault_poll(
     input  int     valid_bits,
@@ -36,6 +41,9 @@ module ozp_alu_fault_inject (
       && (ozp_aux_alu.state_reg != ST_IDLE);
   assign valid[4] = ozp_aux_alu.tup_valid_reg;
   assign valid[5] = ozp_aux_alu.sa_valid_reg;
+  assign valid[6] = ozp_aux_alu.state_reg == ST_IDLE;
+  assign valid[7] = ozp_aux_alu.state_reg == ST_DRAIN;
+  assign valid[8] = ozp_aux_alu.u_fold.state_reg == FOLD_RUN;
 
   always @(negedge clk) begin
     point = ozp_alu_fault_poll(int'(valid), mask);
@@ -63,6 +71,14 @@ module ozp_alu_fault_inject (
       5: begin
         force ozp_aux_alu.sa_r1_reg = ozp_aux_alu.sa_r1_reg ^ mask;
         release ozp_aux_alu.sa_r1_reg;
+      end
+      6, 7: begin
+        force ozp_aux_alu.state_reg = ozp_aux_alu.state_reg ^ mask[3:0];
+        release ozp_aux_alu.state_reg;
+      end
+      8: begin
+        force ozp_aux_alu.u_fold.state_reg = ozp_aux_alu.u_fold.state_reg ^ mask[1:0];
+        release ozp_aux_alu.u_fold.state_reg;
       end
       default: ;
     endcase

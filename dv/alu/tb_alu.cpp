@@ -244,6 +244,14 @@ class Bench {
     for (int i = 0; i < cycles; i++) step();
   }
 
+  // Response pulses while no request is given.
+  int idle_responses(int cycles) {
+    int responses = 0;
+    for (int i = 0; i < cycles; i++)
+      if (step().response) responses++;
+    return responses;
+  }
+
   // Cycles until req_ready, from now.
   int cycles_to_ready(int limit) {
     int n = 0;
@@ -943,6 +951,69 @@ void test_faults(Suite& suite, Bench& bench, Rng& rng) {
   report(suite, bench, "fault_flips");
 }
 
+// A stuck control state ends in a detection for the owner and a full wipe,
+// never in a hang. No state but IDLE may be held for 4,096 cycles.
+void test_stuck(Suite& suite, Bench& bench, Rng& rng) {
+  const uint64_t kDwellLimit = 4096;
+  std::vector<Operands> add_sets = operand_sets(rng, kModadd, 17);
+  Request after;
+  after.op = kModadd;
+  after.len = 17;
+
+  // unused state code while idle: no response, ready again after the wipe
+  fault_plan = FaultPlan();
+  fault_plan.point = 6;
+  fault_plan.countdown = 2;
+  fault_plan.mask = 0xc;
+  bench.set_grants(100, rng());
+  int responses = bench.idle_responses(300);
+  if (!fault_plan.fired) bench.fail("idle: the flip did not fire");
+  if (responses != 0) bench.fail("idle: %d responses without a request", responses);
+  if (bench.cycles_to_ready(1) != 0) bench.fail("idle: req_ready low 300 cycles after the flip");
+  fault_plan = FaultPlan();
+  one(bench, rng, after, add_sets[0], "after_idle_flip", true);
+
+  // unused state code in the drain after a read pass, and a fold engine that
+  // never ends
+  struct Case {
+    int point;
+    int op;
+    uint64_t mask;
+    bool dwell;
+  } cases[] = {{7, kFinsub, 0x8, false}, {7, kModadd, 0x8, false}, {8, kFold, 0x1, true}};
+  for (const Case& c : cases) {
+    for (int trial = 0; trial < 3; trial++) {
+      std::vector<Operands> sets = operand_sets(rng, c.op, 17);
+      Request req;
+      req.op = c.op;
+      req.len = 17;
+      req.ctx = static_cast<int>(rng() % 4);
+      fault_plan = FaultPlan();
+      fault_plan.point = c.point;
+      fault_plan.countdown = static_cast<int>(rng() % (c.point == 7 ? 8 : 30));
+      fault_plan.mask = c.mask;
+      bench.set_grants(70, rng());
+      prepare(bench, rng, req, sets[rng() % sets.size()]);
+      Outcome got = bench.run(req, read_ranges(req));
+      bool fired = fault_plan.fired;
+      fault_plan = FaultPlan();
+      if (!fired) bench.fail("%s: the flip did not fire", op_name(c.op));
+      if (!got.done) continue;
+      if (!got.det) bench.fail("%s: stuck operation answered without a detection", op_name(c.op));
+      if (c.dwell && got.cycles < kDwellLimit)
+        bench.fail("%s: answered after %llu cycles, before the dwell limit", op_name(c.op),
+                   static_cast<unsigned long long>(got.cycles));
+      // a few cycles past the limit, and the grant waits of the part before it
+      if (got.cycles > kDwellLimit + 6 * expected_cycles(req))
+        bench.fail("%s: answered after %llu cycles", op_name(c.op),
+                   static_cast<unsigned long long>(got.cycles));
+      bench.set_grants(100, rng());
+      one(bench, rng, after, add_sets[0], "after_stuck", true);
+    }
+  }
+  report(suite, bench, "stuck_state");
+}
+
 // Reset in the middle of an operation, then a request in the first cycle after it.
 void test_reset(Suite& suite, Bench& bench, Rng& rng) {
   for (int when : {5, 40, 200}) {
@@ -999,6 +1070,7 @@ int main(int argc, char** argv) {
     test_fold_range(suite, bench, rng);
     test_undefined(suite, bench, rng);
     test_faults(suite, bench, rng);
+    test_stuck(suite, bench, rng);
     test_reset(suite, bench, rng);
 
     // every flag value and detection the cases were meant to reach

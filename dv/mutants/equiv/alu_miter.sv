@@ -181,6 +181,10 @@ module alu_miter #(
   always @(*) begin
     if (!first_reg) begin
       assert (u_gold.state_reg == u_gate.state_reg);
+      assert (u_gold.state_last_reg == u_gate.state_last_reg);
+      assert (u_gold.dwell_reg == u_gate.dwell_reg);
+      assert (u_gold.owned_reg == u_gate.owned_reg);
+      assert (u_gold.abort_reg == u_gate.abort_reg);
       assert (u_gold.op_reg == u_gate.op_reg);
       assert (u_gold.op_hot_reg == u_gate.op_hot_reg);
       assert (u_gold.ctx_reg == u_gate.ctx_reg);
