@@ -212,10 +212,28 @@ manager reports FAULT_RANGE for it and FAULT_RESIDUE for every other ALU
 detection. A result with ``alu_rsp_det`` set must not be used. Every operation takes a time that depends only on ``op``, ``len`` and
 ``arg``, apart from store arbitration, never on the operand values.
 
-After an operation that writes a result, the working buffer and the operand
-registers are wiped for 131 cycles with ``alu_req_ready`` low, and the same
-happens after reset. After CHECK and CMP the wipe takes one cycle. The working
-buffer is all zero whenever a request is accepted.
+After every operation the operand registers are cleared and the working
+buffer is wiped from word 0 up to the highest word the operation wrote, with
+``alu_req_ready`` low. The wipe takes that word's index plus two cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Wipe cycles
+   * - CHECK, CMP, and a refused request
+     - 1
+   * - NPRIME, FPREP
+     - 2, 3
+   * - RDBL, COPY
+     - len + 1
+   * - FOLD
+     - 2 len + 1
+   * - FINSUB, MODADD, MODSUB, RADD
+     - len + 66
+
+After reset and after a stuck operation the whole buffer is wiped (131 cycles).
+The working buffer is all zero whenever a request is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -967,8 +985,13 @@ result from the buffer to the store in a write pass.
   in place. A fold takes 2S + 12 cycles, because its last write reaches the
   buffer 10 cycles after its last read.
 * The buffer write port is registered. Every read of a word comes at least two
-  cycles after its write, and the wipe runs one cycle longer than the buffer so
+  cycles after its write, and the wipe runs one cycle past its last word so
   that its last write has landed before the next request.
+* The wipe end is the highest buffer address written since the request, taken
+  from the write register that drives the RAM, so a word written at a wrong
+  address is wiped as well. Reset and a stuck
+  operation set the top to the last word, because the RAM keeps its words
+  through a reset.
 
 Stuck state
 -----------

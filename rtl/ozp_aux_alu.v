@@ -319,6 +319,8 @@ module ozp_aux_alu (
   reg  [  BUF_AW-1:0] buf_rd_addr;
   wire [      WW-1:0] buf_rd_data;
   reg  [  BUF_AW-1:0] zero_reg;
+  reg                 dirty_reg;  // a buffer word may be nonzero
+  reg  [  BUF_AW-1:0] dirty_top_reg;  // highest word written since the request
   reg                 buf_wr_en_reg;
   reg  [  BUF_AW-1:0] buf_wr_addr_reg;
   reg  [      WW-1:0] buf_wr_data_reg;
@@ -537,7 +539,7 @@ module ozp_aux_alu (
       ST_RESP:   state_next = ST_ZERO;
       // one cycle more than the buffer has words, for the write register
       ST_ZERO: begin
-        if ((!writes_result && !abort_reg) || (zero_reg == BUF_DONE)) state_next = ST_IDLE;
+        if (!dirty_reg || (zero_reg > dirty_top_reg) || (zero_reg == BUF_DONE)) state_next = ST_IDLE;
       end
       default:   ;
     endcase
@@ -979,7 +981,7 @@ module ozp_aux_alu (
     buf_wr_addr = {BUF_AW{1'b0}};
     buf_wr_data = {WW{1'b0}};
     if (wipe) begin
-      buf_wr_en   = (writes_result || abort_reg) && (zero_reg <= BUF_LAST);
+      buf_wr_en   = dirty_reg && (zero_reg <= dirty_top_reg) && (zero_reg <= BUF_LAST);
       buf_wr_addr = zero_reg;
     end else if ((state_reg == ST_NEWTON) && np_done) begin
       buf_wr_en   = !np_written_reg;
@@ -1030,6 +1032,23 @@ module ozp_aux_alu (
       buf_wr_en_reg   <= buf_wr_en;
       buf_wr_addr_reg <= buf_wr_addr;
       buf_wr_data_reg <= buf_wr_data;
+    end
+  end
+
+  // WRITTEN WORDS
+  // The wipe covers words 0 to the highest one written, taken from the
+  // address that reaches the RAM. Reset and a stuck operation mark the whole
+  // buffer, because the RAM keeps its words through a reset.
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      dirty_reg     <= 1'b1;
+      dirty_top_reg <= BUF_LAST;
+    end else if (accept) begin
+      dirty_reg     <= 1'b0;
+      dirty_top_reg <= {BUF_AW{1'b0}};
+    end else if (buf_wr_en_reg) begin
+      dirty_reg <= 1'b1;
+      if (!dirty_reg || (buf_wr_addr_reg > dirty_top_reg)) dirty_top_reg <= buf_wr_addr_reg;
     end
   end
 

@@ -64,6 +64,7 @@ constexpr int kStoreWords = 1 << 14;
 constexpr int kCtxShift = 12;
 constexpr int kStoreLatency = 3;
 constexpr int kBufferWords = 130;
+constexpr int kRegionB = 65;  // first word of the second result region
 constexpr int kMaxMessages = 20;
 
 // Operand areas inside a context, far enough apart for 130-word values
@@ -951,6 +952,61 @@ void test_faults(Suite& suite, Bench& bench, Rng& rng) {
   report(suite, bench, "fault_flips");
 }
 
+// The wipe after an operation runs from buffer word 0 to the highest word the
+// operation wrote and takes that index plus two cycles, or one cycle when no
+// word was written.
+int wipe_cycles(const Request& req) {
+  int top = req.len - 1;
+  switch (req.op) {
+    case kCheck:
+    case kCmp:
+      return 1;
+    case kNprime:
+      top = 0;
+      break;
+    case kFprep:
+      top = 1;
+      break;
+    case kFold:
+      top = 2 * req.len - 1;
+      break;
+    case kFinsub:
+    case kModadd:
+    case kModsub:
+    case kRadd:
+      top = kRegionB + req.len - 1;
+      break;
+    default:
+      break;
+  }
+  return top + 2;
+}
+
+void test_wipe(Suite& suite, Bench& bench, Rng& rng, const std::vector<int>& ops) {
+  for (int op : ops) {
+    for (int len : {2, 17, 65}) {
+      if (op == kNprime && len != 2) continue;
+      std::vector<Operands> sets = operand_sets(rng, op, len);
+      if (sets.empty()) continue;
+      Request req;
+      req.op = op;
+      req.len = len;
+      if (op == kRdbl) req.arg = 3;
+      bench.set_grants(100, rng());
+      Outcome got = one(bench, rng, req, sets[0], "wipe", true);
+      int wait = bench.cycles_to_ready(1000);
+      if (wait != wipe_cycles(req))
+        bench.fail("%s len %d: req_ready after %d cycles of wipe, expected %d", op_name(op), len,
+                   wait, wipe_cycles(req));
+      if (op == kFold)
+        printf("  FOLD len %d: %llu cycles to the response, %d of wipe, %llu from request to request\n",
+               len, static_cast<unsigned long long>(got.cycles), wait,
+               static_cast<unsigned long long>(got.cycles) + wait + 1);
+    }
+  }
+  report(suite, bench, "wipe_length");
+}
+
 // A stuck control state ends in a detection for the owner and a full wipe,
 // never in a hang. No state but IDLE may be held for 4,096 cycles.
 void test_stuck(Suite& suite, Bench& bench, Rng& rng) {
@@ -1071,6 +1127,7 @@ int main(int argc, char** argv) {
     test_undefined(suite, bench, rng);
     test_faults(suite, bench, rng);
     test_stuck(suite, bench, rng);
+    test_wipe(suite, bench, rng, ops);
     test_reset(suite, bench, rng);
 
     // every flag value and detection the cases were meant to reach

@@ -247,6 +247,8 @@ module alu_miter #(
       assert (u_gold.hold_word_reg == u_gate.hold_word_reg);
       assert (u_gold.hold_reg == u_gate.hold_reg);
       assert (u_gold.zero_reg == u_gate.zero_reg);
+      assert (u_gold.dirty_reg == u_gate.dirty_reg);
+      assert (u_gold.dirty_top_reg == u_gate.dirty_top_reg);
       assert (u_gold.buf_wr_en_reg == u_gate.buf_wr_en_reg);
       assert (u_gold.buf_wr_addr_reg == u_gate.buf_wr_addr_reg);
       assert (u_gold.buf_wr_data_reg == u_gate.buf_wr_data_reg);
