@@ -38,7 +38,8 @@ module ozp_aux_alu (
   localparam OW = `OZP_ALU_OP_W;
   localparam AW = `OZP_ALU_ARG_W;
   localparam OPS = `OZP_ALU_FPREP + 1;  // defined operations
-  localparam OFFSET_W = `OZP_SADDR_W - `OZP_CTX_W;  // {bank, word}
+  localparam SADDR_W = `OZP_SADDR_W;
+  localparam OFFSET_W = SADDR_W - CW;  // {bank, word}
   localparam CNT_W = 8;  // word counts up to 2 len + 2
   localparam KW = 14;  // fold bit position
   localparam RES_W = 16;  // residues mod 2^16 - 1
@@ -129,9 +130,9 @@ module ozp_aux_alu (
     input [OW-1:0] op;
     begin
       case (op)
-        `OZP_ALU_CMP, `OZP_ALU_FINSUB:                    op_slots = 2'd1;
+        `OZP_ALU_CMP, `OZP_ALU_FINSUB:                   op_slots = 2'd1;
         `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_RADD: op_slots = 2'd2;
-        default:                                          op_slots = 2'd0;
+        default:                                         op_slots = 2'd0;
       endcase
     end
   endfunction
@@ -166,15 +167,13 @@ module ozp_aux_alu (
     input [LW-1:0] len;
     begin
       case (op)
-        `OZP_ALU_NPRIME:                 op_supported = 1'b1;
+        `OZP_ALU_NPRIME: op_supported = 1'b1;
         `OZP_ALU_CHECK, `OZP_ALU_CMP, `OZP_ALU_FPREP: op_supported = (len != {LW{1'b0}});
-        `OZP_ALU_RDBL:                   op_supported = (len >= RDBL_LEN_MIN) && (len <= BUF_LEN_MAX);
-        `OZP_ALU_FINSUB, `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_COPY, `OZP_ALU_FOLD,
-            `OZP_ALU_RADD:
-        op_supported = (len != {LW{1'b0}}) && (len <= BUF_LEN_MAX);
+        `OZP_ALU_RDBL: op_supported = (len >= RDBL_LEN_MIN) && (len <= BUF_LEN_MAX);
         // An undefined opcode answers at once with rsp_det set, so a job that
         // reaches it fails instead of releasing a wrong value.
-        default:                         op_supported = 1'b0;
+        default:
+        op_supported = (op <= `OZP_ALU_FPREP) && (len != {LW{1'b0}}) && (len <= BUF_LEN_MAX);
       endcase
     end
   endfunction
@@ -380,7 +379,7 @@ module ozp_aux_alu (
   // store port register
   reg                 port_valid_reg;
   reg                 port_write_reg;
-  reg  [`OZP_SADDR_W-1:0] port_addr_reg;
+  reg  [ SADDR_W-1:0] port_addr_reg;
   reg  [      WW-1:0] port_wdata_reg;
   reg                 out_word_valid_reg;
   reg  [      WW-1:0] out_word_reg;
@@ -453,13 +452,12 @@ module ozp_aux_alu (
     role_2        = ROLE_M;
     writes_result = 1'b1;
     case (op_reg)
-      `OZP_ALU_CHECK, `OZP_ALU_CMP:                      writes_result = 1'b0;
+      `OZP_ALU_CHECK, `OZP_ALU_CMP: writes_result = 1'b0;
       `OZP_ALU_MODADD, `OZP_ALU_MODSUB, `OZP_ALU_RADD: role_1 = ROLE_Y;
-      `OZP_ALU_NPRIME, `OZP_ALU_RDBL, `OZP_ALU_FINSUB, `OZP_ALU_COPY, `OZP_ALU_FOLD,
-          `OZP_ALU_FPREP:
-      ;
-      default:                                           writes_result = 1'b0;
+      default: ;
     endcase
+    // undefined opcodes
+    if (op_reg > `OZP_ALU_FPREP) writes_result = 1'b0;
   end
 
   // REQUEST CAPTURE
@@ -513,7 +511,8 @@ module ozp_aux_alu (
   // The end of a read pass is the handshake of a read flagged as last one
   // cycle ahead, so no count compare sits in front of the state register.
   assign final_pass = (pass_reg == arg_reg);
-  assign pass_restart = op_rdbl && !final_pass && (state_reg == ST_DRAIN) && (drain_reg == DRAIN_LAST);
+  assign pass_restart = op_rdbl && !final_pass && (state_reg == ST_DRAIN)
+      && (drain_reg == DRAIN_LAST);
 
   always @(*) begin
     state_next = state_reg;
@@ -537,9 +536,10 @@ module ozp_aux_alu (
       ST_WRITE:  if (wr_done_reg == out_words) state_next = ST_CHECK;
       ST_CHECK:  if (check_reg == CHECK_LAST) state_next = ST_RESP;
       ST_RESP:   state_next = ST_ZERO;
-      // one cycle more than the buffer has words, for the write register
+      // one cycle past the last word written, for the write register
       ST_ZERO: begin
-        if (!dirty_reg || (zero_reg > dirty_top_reg) || (zero_reg == BUF_DONE)) state_next = ST_IDLE;
+        if (!dirty_reg || (zero_reg > dirty_top_reg) || (zero_reg == BUF_DONE))
+          state_next = ST_IDLE;
       end
       default:   ;
     endcase
@@ -595,7 +595,7 @@ module ozp_aux_alu (
     end
   end
 
-  assign req_ready   = (state_reg == ST_IDLE);
+  assign req_ready = (state_reg == ST_IDLE);
 
   // READ ISSUE
   // Reads go out back to back and their words come back in order, so the
@@ -610,10 +610,10 @@ module ozp_aux_alu (
     endcase
   end
 
-  assign slot_last  = (slot_reg == slots);
-  assign read_end   = slot_last && word_last_reg;
+  assign slot_last = (slot_reg == slots);
+  assign read_end = slot_last && word_last_reg;
   assign read_valid = port_valid_reg && !port_write_reg;
-  assign read_fire  = read_valid && sreq_ready;
+  assign read_fire = read_valid && sreq_ready;
 
   // next read
   assign next_slot = slot_last ? 2'd0 : slot_reg + 1'b1;
@@ -1009,7 +1009,8 @@ module ozp_aux_alu (
     buf_rd_en   = 1'b0;
     buf_rd_addr = {BUF_AW{1'b0}};
     if (state_reg == ST_WRITE) begin
-      buf_rd_en   = (wr_issue_reg != out_words) && ({1'b0, queued} + {2'b0, rd_pending_reg} < OUT_DEPTH);
+      buf_rd_en   = (wr_issue_reg != out_words)
+          && ({1'b0, queued} + {2'b0, rd_pending_reg} < OUT_DEPTH);
       buf_rd_addr = (sel_reg ? REGION_B : {BUF_AW{1'b0}}) + wr_issue_reg;
     end else if (state_reg == ST_FOLD) begin
       buf_rd_en   = fold_rd_en;
@@ -1121,7 +1122,7 @@ module ozp_aux_alu (
     if (!rst_n || wipe || abort) begin
       port_valid_reg <= 1'b0;
       port_write_reg <= 1'b0;
-      port_addr_reg  <= {`OZP_SADDR_W{1'b0}};
+      port_addr_reg  <= {SADDR_W{1'b0}};
       port_wdata_reg <= {WW{1'b0}};
     end else if (accept) begin
       port_valid_reg <= req_supported;
