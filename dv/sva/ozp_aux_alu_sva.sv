@@ -74,7 +74,8 @@ module ozp_aux_alu_sva (
                                 && sreq_wdata == '0);
   a_port_write: assert property (sreq_valid && sreq_write |-> state_reg == ST_WRITE
                                  && sreq_addr == {ctx_reg, dst_reg + 12'(wr_done_reg)});
-  a_last_word: assert property (sreq_valid && !sreq_write |-> word_last_reg == (word_reg == read_words - 8'd1));
+  a_last_word: assert property (sreq_valid && !sreq_write
+                                |-> word_last_reg == (word_reg == read_words - 8'd1));
 
   // REQUEST AND RESPONSE
   a_rsp_pulse: assert property (rsp_valid |=> !rsp_valid);
