@@ -223,8 +223,10 @@ buffer is wiped from word 0 up to the highest word the operation wrote, with
      - Wipe cycles
    * - CHECK, CMP, and a refused request
      - 1
-   * - NPRIME, FPREP
-     - 2, 3
+   * - NPRIME
+     - 2
+   * - FPREP
+     - 3
    * - RDBL, COPY
      - len + 1
    * - FOLD
@@ -987,11 +989,10 @@ result from the buffer to the store in a write pass.
 * The buffer write port is registered. Every read of a word comes at least two
   cycles after its write, and the wipe runs one cycle past its last word so
   that its last write has landed before the next request.
-* The wipe end is the highest buffer address written since the request, taken
-  from the write register that drives the RAM, so a word written at a wrong
-  address is wiped as well. Reset and a stuck
-  operation set the top to the last word, because the RAM keeps its words
-  through a reset.
+* The wipe ends at the highest buffer address written since the request,
+  taken from the write register that drives the RAM, so a word written at a
+  wrong address is wiped as well. Reset and a stuck operation set that address
+  to the last word, because the RAM keeps its words through a reset.
 
 Stuck state
 -----------
@@ -1012,8 +1013,8 @@ of a 127-word CMP, at most 1,524 cycles when every access waits five cycles.
 
 Note that a flip that moves the idle state to another defined state is not
 always caught this way. From the drain, Newton, write, check or response state
-the ALU can write over the last operation's destination and
-answer that operation's context, which does not expect an answer.
+the ALU can write over the last operation's destination and answer that
+operation's context, which does not expect an answer.
 
 Checks
 ------
