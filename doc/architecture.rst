@@ -218,10 +218,30 @@ manager reports FAULT_RANGE for it and FAULT_RESIDUE for every other ALU
 detection. A result with ``alu_rsp_det`` set must not be used. Every operation takes a time that depends only on ``op``, ``len`` and
 ``arg``, apart from store arbitration, never on the operand values.
 
-After an operation that writes a result, the working buffer and the operand
-registers are wiped for 131 cycles with ``alu_req_ready`` low, and the same
-happens after reset. After CHECK and CMP the wipe takes one cycle. The working
-buffer is all zero whenever a request is accepted.
+After every operation the operand registers are cleared and the working
+buffer is wiped from word 0 up to the highest word the operation wrote, with
+``alu_req_ready`` low. The wipe takes that word's index plus two cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Wipe cycles
+   * - CHECK, CMP, and a refused request
+     - 1
+   * - NPRIME
+     - 2
+   * - FPREP
+     - 3
+   * - RDBL, COPY
+     - len + 1
+   * - FOLD
+     - 2 len + 1
+   * - FINSUB, MODADD, MODSUB, RADD
+     - len + 66
+
+After reset and after a stuck operation the whole buffer is wiped (131 cycles).
+The working buffer is all zero whenever a request is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -988,6 +1008,17 @@ result from the buffer to the store in a write pass.
 * Read pass. Reads go out back to back, up to three per word (X, Y, M in the
   order the operation needs). Tags that follow the fixed store latency of three
   cycles turn the returning words into a tuple per word index.
+* Store port register. The store's bank arbiters, and through them the ready
+  of the other ports, see the ALU's valid, write, address and write data in the
+  same cycle, so all four come straight from one register. At each read
+  handshake the register takes the next read, formed one cycle ahead from the
+  word and slot counters. The first read of an operation is decoded from the
+  request itself, so reads still go out back to back and no cycle count
+  changes. The read pass ends at the handshake of a read already marked as the
+  last one, and no word count is compared in front of the state register.
+* Write pass. The port register is the head of a four-word output queue. A
+  buffer word goes straight into it when it is free and the queue is empty,
+  so the first write still leaves two cycles after the first buffer read.
 * Two adders in two stages. The first forms X + Y, X − Y or X − M, the second
   S − M, S − 2M (RADD, with M shifted left by one bit across words), D + M, or
   the doubling and trial subtraction of RDBL. Operations with two candidate
@@ -1012,8 +1043,34 @@ result from the buffer to the store in a write pass.
   in place. A fold takes 2S + 12 cycles, because its last write reaches the
   buffer 10 cycles after its last read.
 * The buffer write port is registered. Every read of a word comes at least two
-  cycles after its write, and the wipe runs one cycle longer than the buffer so
+  cycles after its write, and the wipe runs one cycle past its last word so
   that its last write has landed before the next request.
+* The wipe ends at the highest buffer address written since the request,
+  taken from the write register that drives the RAM, so a word written at a
+  wrong address is wiped as well. Reset and a stuck operation set that address
+  to the last word, because the RAM keeps its words through a reset.
+
+Stuck state
+-----------
+
+We end an operation whose control state is stuck, so that a single upset in
+the ALU cannot hold every context at its ALU grant. The ALU counts the cycles
+spent in its current state. A state code outside the defined set, or any state
+other than idle and wipe held for 4,096 cycles, is taken as stuck. No healthy
+operation comes near that limit, because the longest state is the read pass
+of a 127-word CMP, at most 1,524 cycles when every access waits five cycles.
+
+* A store request already presented is let through its handshake first.
+* When an accepted operation has not been answered, the ALU answers it with
+  ``alu_rsp_det`` set and ``alu_rsp_det_range`` clear. The fault manager
+  counts it as a residue detection, and the owner is retried or failed.
+* In every case the full 131-cycle wipe follows, and the ALU returns to idle.
+  A code outside the set with no operation held is wiped without an answer.
+
+Note that a flip that moves the idle state to another defined state is not
+always caught this way. From the drain, Newton, write, check or response state
+the ALU can write over the last operation's destination and answer that
+operation's context, which does not expect an answer.
 
 Checks
 ------

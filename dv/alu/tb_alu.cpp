@@ -64,6 +64,7 @@ constexpr int kStoreWords = 1 << 14;
 constexpr int kCtxShift = 12;
 constexpr int kStoreLatency = 3;
 constexpr int kBufferWords = 130;
+constexpr int kRegionB = 65;  // first word of the second result region
 constexpr int kMaxMessages = 20;
 
 // Operand areas inside a context, far enough apart for 130-word values
@@ -242,6 +243,14 @@ class Bench {
 
   void idle(int cycles) {
     for (int i = 0; i < cycles; i++) step();
+  }
+
+  // Response pulses while no request is given.
+  int idle_responses(int cycles) {
+    int responses = 0;
+    for (int i = 0; i < cycles; i++)
+      if (step().response) responses++;
+    return responses;
   }
 
   // Cycles until req_ready, from now.
@@ -943,6 +952,124 @@ void test_faults(Suite& suite, Bench& bench, Rng& rng) {
   report(suite, bench, "fault_flips");
 }
 
+// The wipe after an operation runs from buffer word 0 to the highest word the
+// operation wrote and takes that index plus two cycles, or one cycle when no
+// word was written.
+int wipe_cycles(const Request& req) {
+  int top = req.len - 1;
+  switch (req.op) {
+    case kCheck:
+    case kCmp:
+      return 1;
+    case kNprime:
+      top = 0;
+      break;
+    case kFprep:
+      top = 1;
+      break;
+    case kFold:
+      top = 2 * req.len - 1;
+      break;
+    case kFinsub:
+    case kModadd:
+    case kModsub:
+    case kRadd:
+      top = kRegionB + req.len - 1;
+      break;
+    default:
+      break;
+  }
+  return top + 2;
+}
+
+void test_wipe(Suite& suite, Bench& bench, Rng& rng, const std::vector<int>& ops) {
+  for (int op : ops) {
+    for (int len : {2, 17, 65}) {
+      if (op == kNprime && len != 2) continue;
+      std::vector<Operands> sets = operand_sets(rng, op, len);
+      if (sets.empty()) continue;
+      Request req;
+      req.op = op;
+      req.len = len;
+      if (op == kRdbl) req.arg = 3;
+      bench.set_grants(100, rng());
+      Outcome got = one(bench, rng, req, sets[0], "wipe", true);
+      int wait = bench.cycles_to_ready(1000);
+      if (wait != wipe_cycles(req))
+        bench.fail("%s len %d: req_ready after %d cycles of wipe, expected %d", op_name(op), len,
+                   wait, wipe_cycles(req));
+      if (op == kFold)
+        printf("  FOLD len %d: %llu cycles to the response, %d of wipe, %llu from request to request\n",
+               len, static_cast<unsigned long long>(got.cycles), wait,
+               static_cast<unsigned long long>(got.cycles) + wait + 1);
+    }
+  }
+  report(suite, bench, "wipe_length");
+}
+
+// A stuck control state ends in a detection for the owner and a full wipe,
+// never in a hang. No state but IDLE may be held for 4,096 cycles.
+void test_stuck(Suite& suite, Bench& bench, Rng& rng) {
+  const uint64_t kDwellLimit = 4096;
+  std::vector<Operands> add_sets = operand_sets(rng, kModadd, 17);
+  Request after;
+  after.op = kModadd;
+  after.len = 17;
+
+  // unused state code while idle: no response, ready again after the wipe
+  fault_plan = FaultPlan();
+  fault_plan.point = 6;
+  fault_plan.countdown = 2;
+  fault_plan.mask = 0xc;
+  bench.set_grants(100, rng());
+  int responses = bench.idle_responses(300);
+  if (!fault_plan.fired) bench.fail("idle: the flip did not fire");
+  if (responses != 0) bench.fail("idle: %d responses without a request", responses);
+  if (bench.cycles_to_ready(1) != 0) bench.fail("idle: req_ready low 300 cycles after the flip");
+  fault_plan = FaultPlan();
+  one(bench, rng, after, add_sets[0], "after_idle_flip", true);
+
+  // unused state code in the drain after a read pass, and a fold engine that
+  // never ends
+  struct Case {
+    int point;
+    int op;
+    uint64_t mask;
+    bool dwell;
+  } cases[] = {{7, kFinsub, 0x8, false}, {7, kModadd, 0x8, false}, {8, kFold, 0x1, true}};
+  for (const Case& c : cases) {
+    for (int trial = 0; trial < 3; trial++) {
+      std::vector<Operands> sets = operand_sets(rng, c.op, 17);
+      Request req;
+      req.op = c.op;
+      req.len = 17;
+      req.ctx = static_cast<int>(rng() % 4);
+      fault_plan = FaultPlan();
+      fault_plan.point = c.point;
+      fault_plan.countdown = static_cast<int>(rng() % (c.point == 7 ? 8 : 30));
+      fault_plan.mask = c.mask;
+      bench.set_grants(70, rng());
+      prepare(bench, rng, req, sets[rng() % sets.size()]);
+      Outcome got = bench.run(req, read_ranges(req));
+      bool fired = fault_plan.fired;
+      fault_plan = FaultPlan();
+      if (!fired) bench.fail("%s: the flip did not fire", op_name(c.op));
+      if (!got.done) continue;
+      if (!got.det) bench.fail("%s: stuck operation answered without a detection", op_name(c.op));
+      if (c.dwell && got.cycles < kDwellLimit)
+        bench.fail("%s: answered after %llu cycles, before the dwell limit", op_name(c.op),
+                   static_cast<unsigned long long>(got.cycles));
+      // a few cycles past the limit, and the grant waits of the part before it
+      if (got.cycles > kDwellLimit + 6 * expected_cycles(req))
+        bench.fail("%s: answered after %llu cycles", op_name(c.op),
+                   static_cast<unsigned long long>(got.cycles));
+      bench.set_grants(100, rng());
+      one(bench, rng, after, add_sets[0], "after_stuck", true);
+    }
+  }
+  report(suite, bench, "stuck_state");
+}
+
 // Reset in the middle of an operation, then a request in the first cycle after it.
 void test_reset(Suite& suite, Bench& bench, Rng& rng) {
   for (int when : {5, 40, 200}) {
@@ -999,6 +1126,8 @@ int main(int argc, char** argv) {
     test_fold_range(suite, bench, rng);
     test_undefined(suite, bench, rng);
     test_faults(suite, bench, rng);
+    test_stuck(suite, bench, rng);
+    test_wipe(suite, bench, rng, ops);
     test_reset(suite, bench, rng);
 
     // every flag value and detection the cases were meant to reach

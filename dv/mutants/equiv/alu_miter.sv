@@ -181,6 +181,10 @@ module alu_miter #(
   always @(*) begin
     if (!first_reg) begin
       assert (u_gold.state_reg == u_gate.state_reg);
+      assert (u_gold.state_last_reg == u_gate.state_last_reg);
+      assert (u_gold.dwell_reg == u_gate.dwell_reg);
+      assert (u_gold.owned_reg == u_gate.owned_reg);
+      assert (u_gold.abort_reg == u_gate.abort_reg);
       assert (u_gold.op_reg == u_gate.op_reg);
       assert (u_gold.op_hot_reg == u_gate.op_hot_reg);
       assert (u_gold.ctx_reg == u_gate.ctx_reg);
@@ -190,8 +194,10 @@ module alu_miter #(
       assert (u_gold.m_reg == u_gate.m_reg);
       assert (u_gold.dst_reg == u_gate.dst_reg);
       assert (u_gold.top_mask_reg == u_gate.top_mask_reg);
+      assert (u_gold.supported_reg == u_gate.supported_reg);
       assert (u_gold.slot_reg == u_gate.slot_reg);
       assert (u_gold.word_reg == u_gate.word_reg);
+      assert (u_gold.word_last_reg == u_gate.word_last_reg);
       assert (u_gold.pass_reg == u_gate.pass_reg);
       assert (u_gold.drain_reg == u_gate.drain_reg);
       assert (u_gold.tag0_valid_reg == u_gate.tag0_valid_reg);
@@ -241,6 +247,8 @@ module alu_miter #(
       assert (u_gold.hold_word_reg == u_gate.hold_word_reg);
       assert (u_gold.hold_reg == u_gate.hold_reg);
       assert (u_gold.zero_reg == u_gate.zero_reg);
+      assert (u_gold.dirty_reg == u_gate.dirty_reg);
+      assert (u_gold.dirty_top_reg == u_gate.dirty_top_reg);
       assert (u_gold.buf_wr_en_reg == u_gate.buf_wr_en_reg);
       assert (u_gold.buf_wr_addr_reg == u_gate.buf_wr_addr_reg);
       assert (u_gold.buf_wr_data_reg == u_gate.buf_wr_data_reg);
@@ -251,8 +259,13 @@ module alu_miter #(
       assert (u_gold.fold_arg_bad_reg == u_gate.fold_arg_bad_reg);
       assert (u_gold.sel_reg == u_gate.sel_reg);
       assert (u_gold.wr_issue_reg == u_gate.wr_issue_reg);
+      assert (u_gold.wr_load_reg == u_gate.wr_load_reg);
       assert (u_gold.wr_done_reg == u_gate.wr_done_reg);
       assert (u_gold.rd_pending_reg == u_gate.rd_pending_reg);
+      assert (u_gold.port_valid_reg == u_gate.port_valid_reg);
+      assert (u_gold.port_write_reg == u_gate.port_write_reg);
+      assert (u_gold.port_addr_reg == u_gate.port_addr_reg);
+      assert (u_gold.port_wdata_reg == u_gate.port_wdata_reg);
       assert (u_gold.out_word_valid_reg == u_gate.out_word_valid_reg);
       assert (u_gold.out_word_reg == u_gate.out_word_reg);
       assert (u_gold.out_digits_valid_reg == u_gate.out_digits_valid_reg);
@@ -270,6 +283,12 @@ module alu_miter #(
       assert (u_gold.pass_diff_reg == u_gate.pass_diff_reg);
       assert (u_gold.pass_expected_reg == u_gate.pass_expected_reg);
       assert (u_gold.pass_det_reg == u_gate.pass_det_reg);
+      // A read is presented only in a read pass of a supported operation,
+      // so none is accepted while the tags are wiped.
+      assert (!u_gold.port_valid_reg || u_gold.port_write_reg
+              || ((u_gold.state_reg == 4'd1) && u_gold.supported_reg));
+      assert ((u_gold.state_reg != 4'd2) || u_gold.supported_reg);
+      assert (u_gold.op_hot_reg == (11'd1 << u_gold.op_reg));
       if (MUTANT == 22) begin
         assert (u_gold.len_reg == u_gate.len_reg);
         assert ((u_gold.tag0_last_reg == u_gate.tag0_last_reg) || !pending_reg[0]);
