@@ -86,7 +86,8 @@ module ozp_fault_ctx_live #(
   reg         owned_reg;  // allocated and not yet released
   reg         may_start_reg;  // allocated or restarted, not yet started
   reg         granted_reg;  // result release granted in this attempt
-  reg  [11:0] stop_age_reg;  // cycles since stop rose
+  reg         stopped_reg;  // stop high in the previous cycle
+  reg  [11:0] stop_age_reg;  // stopped cycles with the DMA idle
   reg         restarting_reg;  // retried, no start yet
   reg  [ 3:0] retry_age_reg;  // cycles since retry
 
@@ -105,6 +106,7 @@ module ozp_fault_ctx_live #(
   wire        running = attempt_reg && !stop;
   wire        job_ends = end_job || st_released || release_ctx;
   wire        credit = running && dma_burst;
+  wire        waiting = stop && dma_busy;  // drain held by the bus
 
   // ENVIRONMENT
   always @(posedge clk) begin
@@ -114,6 +116,7 @@ module ozp_fault_ctx_live #(
       owned_reg      <= 1'b0;
       may_start_reg  <= 1'b0;
       granted_reg    <= 1'b0;
+      stopped_reg    <= 1'b0;
       stop_age_reg   <= 12'd0;
       restarting_reg <= 1'b0;
       retry_age_reg  <= 4'd0;
@@ -142,7 +145,12 @@ module ozp_fault_ctx_live #(
         granted_reg <= 1'b1;
       end
 
-      stop_age_reg <= stop ? stop_age_reg + 12'd1 : 12'd0;
+      stopped_reg <= stop;
+      if (!stop) begin
+        stop_age_reg <= 12'd0;
+      end else if (!dma_busy) begin
+        stop_age_reg <= stop_age_reg + 12'd1;
+      end
 
       if (release_ctx || wd_start || stop) begin
         restarting_reg <= 1'b0;
@@ -156,9 +164,10 @@ module ozp_fault_ctx_live #(
     end
   end
 
-  // The sequencer and the DMA drain a stopped context within DRAIN cycles
-  // and stay drained, and the sequencer restarts a retried job within
-  // RESTART cycles. The DMA releases a result only after its grant and never
+  // The sequencer drains a stopped context within DRAIN cycles in which the
+  // DMA holds nothing of it, and both stay drained. The wait for the bus's
+  // answers has no bound in the specification, so it is not counted. The
+  // sequencer restarts a retried job within RESTART cycles. The DMA releases a result only after its grant and never
   // while the context is stopped.
   always @(*) begin
     assume (rst_n == !init_reg);
@@ -184,7 +193,7 @@ module ozp_fault_ctx_live #(
   // release of its result or with the release of the context. Its clock runs
   // in every cycle after the start except those of a running attempt in
   // which the sequencer does not enable the count (a wait for a slot or an
-  // ALU grant).
+  // ALU grant) and those of a drain that waits for the bus.
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg          <= 1'b0;
@@ -227,10 +236,10 @@ module ozp_fault_ctx_live #(
       if (running && wd_count_en) begin
         counted_reg <= counted_reg + 16'd1;
       end
-      if (open_reg && !running) begin
+      if (open_reg && !running && !waiting) begin
         idle_reg <= idle_reg + 16'd1;
       end
-      if (open_reg && (!running || wd_count_en)) begin
+      if (open_reg && (running ? wd_count_en : !waiting)) begin
         job_clock_reg <= job_clock_reg + 16'd1;
       end
     end
@@ -287,13 +296,14 @@ module ozp_fault_ctx_live #(
                            ((job == JOB_END) && u_dut.end_reg)));
       assert (!u_dut.end_reg || (job == JOB_END));
       assert (!u_dut.retry_reg || (job == JOB_RETRY));
-      assert (!attempt_reg || (job == JOB_RUN) || ((job == JOB_STOP) && (stop_age_reg == 12'd0)));
+      assert (!attempt_reg || (job == JOB_RUN) || ((job == JOB_STOP) && !stopped_reg));
       assert ((job != JOB_RUN) || attempt_reg);
-      if ((job == JOB_STOP) && (stop_age_reg == 12'd0)) assert (attempt_reg != restarting_reg);
-      assert (u_dut.stop_seen_reg == ((job == JOB_STOP) && (stop_age_reg != 12'd0)));
+      if ((job == JOB_STOP) && !stopped_reg) assert (attempt_reg != restarting_reg);
+      assert (u_dut.stop_seen_reg == ((job == JOB_STOP) && stopped_reg));
+      if ((job == JOB_STOP) && !stopped_reg) assert (stop_age_reg == 12'd0);
       assert (!((job == JOB_RETRY) && !u_dut.retry_reg) || restarting_reg);
       assert (!restarting_reg || ((job == JOB_RETRY) && !u_dut.retry_reg) ||
-              ((job == JOB_STOP) && (stop_age_reg == 12'd0)));
+              ((job == JOB_STOP) && !stopped_reg));
       assert (restarting_reg || (retry_age_reg == 4'd0));
       assert (!restarting_reg || (retry_age_reg != 4'd0));
       assert (may_start_reg == (restarting_reg || (owned_reg && (job == JOB_IDLE))));
