@@ -3,7 +3,11 @@
 set -u
 
 here=dv/formal
-build=$(pwd)/${BUILD:-build}/formal
+build=${BUILD:-build}/formal
+case $build in
+  /*) ;;
+  *) build=$(pwd)/$build ;;
+esac
 export TMPDIR=/tmp
 mkdir -p "$build"
 
