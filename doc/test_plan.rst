@@ -745,7 +745,8 @@ Formal
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Each harness
 constrains the unit's inputs to what its neighbours can do and asserts the
-property with immediate assertions.
+property with immediate assertions. A proof passes only when the engine
+closes it. ``run.sh`` prints each proof's time and fails on anything else.
 
 .. list-table::
    :header-rows: 1
@@ -762,15 +763,104 @@ property with immediate assertions.
    * - ``fault_ctx_wdog``
      - a job that has counted more than its bound plus three cycles is stopped, with bounds below 64 cycles, no burst allowance and the retry's restart
      - ABC PDR, unbounded
+   * - ``fault_ctx_live``
+     - a job started in a fault-manager context ends within the bounds of its attempts plus the job slack below, is restarted at most once, and ends with a fault or ABORTED status, with bounds below 64 cycles, allowances below 16 and up to three bursts per attempt
+     - Yices k-induction, depth 3, unbounded
    * - ``ring_order``
      - with rings 0 and 1 of four entries in use, software moving its pointers by at most one entry a cycle and every response arbitrary in time, each ring fetches in order, has at most one job open, and completes each fetched descriptor once with its index, in submission order
-     - Bitwuzla BMC, 32 cycles (about three jobs per ring)
+     - ABC PDR, unbounded
 
-Each was checked against a planted fault on a copy of the unit (a fixed
-priority, a skipped scrub, a watchdog eight cycles late, a completion index one
-too high), and each fails on it. The scrub property is also a concurrent
-assertion in the bound checker of the fault manager, so it runs in every
-top-level test. Liveness (every fetched descriptor completes) is not proved.
+Completion within the watchdog bound
+------------------------------------
+
+A job starts at the first ``wd_start`` of its context and ends with
+``fm_end``, with ``st_released`` (its result is on its way out) or with the
+release of the context (a descriptor rejected by the checks). We count its
+cycles on a job clock, which runs in every cycle after the start except two
+kinds of wait that have no fixed bound:
+
+* an attempt that runs with ``wd_count_en`` low, waiting for a slot or an ALU
+  grant, which the watchdog does not count either;
+* a stopped context whose bursts are still outstanding (``ctx_busy`` high),
+  because the answers come from the bus, whose latency the specification does
+  not bound.
+
+The proof assumes two bounded responses from the neighbours:
+
+* once stopped, the sequencer raises ``seq_drained`` within D = 2,048 cycles
+  in which ``ctx_busy`` is low, and ``seq_drained`` stays high and
+  ``ctx_busy`` low while the context is stopped;
+* after ``fm_retry`` the sequencer gives the context's ``wd_start`` within
+  R = 8 cycles.
+
+Apart from the bus, a drain waits for the context's ALU operation and its
+flushed slot, and both started with the stop. The longest ALU operation (FOLD
+at L = 65) answers within 11 L + 67 = 782 cycles, and a flushed slot frees
+within 4 L + 2 ``NUM_PE`` + 300 = 576 cycles at L = 65 and ``NUM_PE`` = 8, so
+D leaves more than twice the longer of the two. R follows from the sequencer.
+The context requests the start one cycle after ``fm_retry``, the start channel
+serves four contexts by round robin with its output always taken, and
+``wd_start`` leaves its register one cycle after the request is taken, so the
+start comes within six cycles.
+
+With these, a job's clock stays within B1 + B2 + 2 (3 + D + 1) + R + 1
+cycles, where B1 and B2 are the bounds of its two attempts, each the
+``wd_bound`` of its start plus WD_ALLOW for every burst of the attempt. Three
+cycles per attempt cover the expiry (two counted cycles past the bound and the
+cycle of ``expired_reg``), and D + 1 the drain with the cycle that leaves the
+stop. A job that is aborted while it waits for its restart drains twice and
+has no second attempt, and stays inside the same sum. With small drain and
+restart bounds, a bounded run finds a job of two attempts whose clock comes
+within one cycle of the sum, so the sum is tight.
+
+The harness ties its counters to the context's state with helper invariants,
+so the induction closes at depth 3. Each of the following faults on a copy of
+``ozp_fault_ctx`` makes the proof fail. A restart allowed in the second attempt
+breaks the one-restart assertion 14 cycles after reset, and an expiry eight
+counts late breaks the invariants that tie the count to the bound.
+
+Every descriptor completes once
+-------------------------------
+
+``ring_order`` shows that a fetched descriptor completes at most once, and
+only after its fetch. A completion index one too high, on a copy of
+``ozp_ring_mgr``, fails it 10 cycles after reset. That a descriptor completes
+at all is not proved. A harness that
+adds bounded responses of the bus, the DMA and the sequencer, and a job done
+within a few cycles of its hand-off, did not close under ABC PDR within 20
+minutes, so it is not in ``make formal``. The top-level scoreboard reports
+every descriptor left without a completion record when a case ends.
+
+Assertions in simulation
+------------------------
+
+The bound checker of the fault manager (``dv/sva/ozp_fault_mgr_sva.sv``) runs
+the same job clock for each context in every top-level test, with the bounds
+read from ``wd_bound``, ``cfg_wd_allow`` and ``dma_burst``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_wdog_counted``
+     - a running attempt counts at most its bound plus three cycles
+   * - ``a_drain_bound``
+     - a stopped context has at most D = 2,048 cycles with ``ctx_busy`` low, the drain assumption of the proof
+   * - ``a_restart_bound``
+     - ``wd_start`` follows ``fm_retry`` within R = 8 cycles, the restart assumption of the proof
+   * - ``a_start_expected``
+     - a context is started only when allocated or after ``fm_retry``
+   * - ``a_retry_once``
+     - ``fm_retry`` only in the first attempt
+   * - ``a_job_bound``
+     - the job clock stays within B1 + B2 + 2 (3 + D + 1) + R + 1
+   * - ``a_end_status``
+     - ``fm_end`` carries a fault or ABORTED status
+
+The scrub property is also a concurrent assertion there. For the ring
+properties the testbench's scoreboard already matches every completion record
+to its descriptor and reports a descriptor without one when the case ends.
 
 Coverage
 ========
