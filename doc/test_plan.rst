@@ -787,17 +787,18 @@ kinds of wait that have no fixed bound:
 
 The proof assumes two bounded responses from the neighbours:
 
-* once stopped, the sequencer raises ``seq_drained`` within D = 2,048 cycles
+* once stopped, the sequencer raises ``seq_drained`` within D = 16,384 cycles
   in which ``ctx_busy`` is low, and ``seq_drained`` stays high and
   ``ctx_busy`` low while the context is stopped;
 * after ``fm_retry`` the sequencer gives the context's ``wd_start`` within
   R = 8 cycles.
 
 Apart from the bus, a drain waits for the context's ALU operation and its
-flushed slot, and both started with the stop. The longest ALU operation (FOLD
-at L = 65) answers within 11 L + 67 = 782 cycles, and a flushed slot frees
-within 4 L + 2 ``NUM_PE`` + 300 = 576 cycles at L = 65 and ``NUM_PE`` = 8, so
-D leaves more than twice the longer of the two. R follows from the sequencer.
+flushed slot, and both started with the stop. The longest ALU operation is the
+RDBL that builds R² at L = 65 (arg = 128 + 65), which answers within
+(arg + 1)(L + 8) + L + 10 = 14,237 cycles. A flushed slot frees within
+4 L + 2 ``NUM_PE`` + 300 = 576 cycles at L = 65 and ``NUM_PE`` = 8, so D
+leaves about 15 % over the RDBL. R follows from the sequencer.
 The context requests the start one cycle after ``fm_retry``, the start channel
 serves four contexts by round robin with its output always taken, and
 ``wd_start`` leaves its register one cycle after the request is taken, so the
@@ -846,7 +847,7 @@ read from ``wd_bound``, ``cfg_wd_allow`` and ``dma_burst``:
    * - ``a_wdog_counted``
      - a running attempt counts at most its bound plus three cycles
    * - ``a_drain_bound``
-     - a stopped context has at most D = 2,048 cycles with ``ctx_busy`` low, the drain assumption of the proof
+     - a stopped context has at most D = 16,384 cycles with ``ctx_busy`` low, the drain assumption of the proof
    * - ``a_restart_bound``
      - ``wd_start`` follows ``fm_retry`` within R = 8 cycles, the restart assumption of the proof
    * - ``a_start_expected``

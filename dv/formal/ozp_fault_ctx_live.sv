@@ -5,7 +5,7 @@ module ozp_fault_ctx_live #(
     parameter BOUND_MAX = 64,  // watchdog bounds below this
     parameter ALLOW_MAX = 16,  // burst allowances below this
     parameter BURST_MAX = 3,  // bursts credited per attempt
-    parameter DRAIN = 2048,  // stop to drained and DMA idle
+    parameter DRAIN = 16384,  // stop to drained and DMA idle
     parameter RESTART = 8  // retry to the next wd_start
 ) (
     input wire        clk,
@@ -87,7 +87,7 @@ module ozp_fault_ctx_live #(
   reg         may_start_reg;  // allocated or restarted, not yet started
   reg         granted_reg;  // result release granted in this attempt
   reg         stopped_reg;  // stop high in the previous cycle
-  reg  [11:0] stop_age_reg;  // stopped cycles with the DMA idle
+  reg  [14:0] stop_age_reg;  // stopped cycles with the DMA idle
   reg         restarting_reg;  // retried, no start yet
   reg  [ 3:0] retry_age_reg;  // cycles since retry
 
@@ -117,7 +117,7 @@ module ozp_fault_ctx_live #(
       may_start_reg  <= 1'b0;
       granted_reg    <= 1'b0;
       stopped_reg    <= 1'b0;
-      stop_age_reg   <= 12'd0;
+      stop_age_reg   <= 15'd0;
       restarting_reg <= 1'b0;
       retry_age_reg  <= 4'd0;
     end else begin
@@ -147,9 +147,9 @@ module ozp_fault_ctx_live #(
 
       stopped_reg <= stop;
       if (!stop) begin
-        stop_age_reg <= 12'd0;
+        stop_age_reg <= 15'd0;
       end else if (!dma_busy) begin
-        stop_age_reg <= stop_age_reg + 12'd1;
+        stop_age_reg <= stop_age_reg + 15'd1;
       end
 
       if (release_ctx || wd_start || stop) begin
@@ -300,7 +300,7 @@ module ozp_fault_ctx_live #(
       assert ((job != JOB_RUN) || attempt_reg);
       if ((job == JOB_STOP) && !stopped_reg) assert (attempt_reg != restarting_reg);
       assert (u_dut.stop_seen_reg == ((job == JOB_STOP) && stopped_reg));
-      if ((job == JOB_STOP) && !stopped_reg) assert (stop_age_reg == 12'd0);
+      if ((job == JOB_STOP) && !stopped_reg) assert (stop_age_reg == 15'd0);
       assert (!((job == JOB_RETRY) && !u_dut.retry_reg) || restarting_reg);
       assert (!restarting_reg || ((job == JOB_RETRY) && !u_dut.retry_reg) ||
               ((job == JOB_STOP) && !stopped_reg));
@@ -341,7 +341,7 @@ module ozp_fault_ctx_live #(
           if (job == JOB_STOP) assert (idle_reg <= DRAIN_LEN + RESTART_LEN + stop_age_reg);
           if (job == JOB_END) assert (idle_reg <= 2 * DRAIN_LEN + RESTART_LEN);
         end else begin
-          if (job == JOB_STOP) assert (idle_reg == {4'd0, stop_age_reg});
+          if (job == JOB_STOP) assert (idle_reg == {1'd0, stop_age_reg});
           if (job == JOB_END) assert (idle_reg <= DRAIN_LEN);
         end
         if (job == JOB_RETRY) assert (idle_reg <= DRAIN_LEN + retry_age_reg);

@@ -2,7 +2,7 @@
 `include "ozp_defs.vh"
 
 module ozp_fault_mgr_sva #(
-    parameter DRAIN_MAX   = 2048,  // stopped cycles with the DMA idle
+    parameter DRAIN_MAX   = 16384,  // stopped cycles with the DMA idle
     parameter RESTART_MAX = 8      // retry to the next wd_start
 ) (
     input logic        clk,
@@ -39,12 +39,11 @@ module ozp_fault_mgr_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_drop_is_stop :
-  assert property (ctx_drop == fm_stop);
-  a_init_sticky :
-  assert property (init_done |=> init_done);
-  a_alloc_clean :
-  assert property (ctx_alloc |-> ctx_clean[ctx_alloc_id]);
+  default disable iff (!rst_n);
+
+  a_drop_is_stop: assert property (ctx_drop == fm_stop);
+  a_init_sticky: assert property (init_done |=> init_done);
+  a_alloc_clean: assert property (ctx_alloc |-> ctx_clean[ctx_alloc_id]);
 
   genvar c;
   for (c = 0; c < 4; c++) begin : g_ctx
@@ -61,20 +60,13 @@ module ozp_fault_mgr_sva #(
       end
     end
 
-    a_clean_scrubbed :
-    assert property (ctx_clean[c] |-> !dirty_reg);
-    a_end_after_stop :
-    assert property (fm_end[c] |-> $past(fm_stop[c]) && !fm_stop[c]);
-    a_end_pulse :
-    assert property (fm_end[c] |=> !fm_end[c]);
-    a_grant_not_stopped :
-    assert property (rel_grant[c] |-> !fm_stop[c]);
-    a_grant_pulse :
-    assert property (rel_grant[c] |=> !rel_grant[c]);
-    a_scrub_not_clean :
-    assert property (scrub_req[c] |-> !ctx_clean[c]);
-    a_released_not_stopped :
-    assert property (st_released[c] |=> !fm_stop[c]);
+    a_clean_scrubbed: assert property (ctx_clean[c] |-> !dirty_reg);
+    a_end_after_stop: assert property (fm_end[c] |-> $past(fm_stop[c]) && !fm_stop[c]);
+    a_end_pulse: assert property (fm_end[c] |=> !fm_end[c]);
+    a_grant_not_stopped: assert property (rel_grant[c] |-> !fm_stop[c]);
+    a_grant_pulse: assert property (rel_grant[c] |=> !rel_grant[c]);
+    a_scrub_not_clean: assert property (scrub_req[c] |-> !ctx_clean[c]);
+    a_released_not_stopped: assert property (st_released[c] |=> !fm_stop[c]);
 
     // JOB BOUND
     // A job runs from its first wd_start to fm_end, to the release of its
@@ -160,20 +152,13 @@ module ozp_fault_mgr_sva #(
       end
     end
 
-    a_start_expected :
-    assert property (start |-> !open_reg || restarting_reg);
-    a_wdog_counted :
-    assert property (running |-> counted_reg <= attempt_bound_reg + RUN_SLACK);
-    a_drain_bound :
-    assert property (fm_stop[c] |-> stop_age_reg <= DRAIN_MAX);
-    a_restart_bound :
-    assert property (restarting_reg |-> retry_age_reg <= RESTART_MAX);
-    a_retry_once :
-    assert property (fm_retry[c] |-> open_reg && (attempts_reg == 2'd1));
-    a_job_bound :
-    assert property (open_reg |-> job_clock_reg <= first_bound_reg + attempt_bound_reg + JOB_SLACK);
-    a_end_status :
-    assert property (fm_end[c] |-> (status == `OZP_ST_ABORTED) ||
+    a_start_expected: assert property (start |-> !open_reg || restarting_reg);
+    a_wdog_counted: assert property (running |-> counted_reg <= attempt_bound_reg + RUN_SLACK);
+    a_drain_bound: assert property (fm_stop[c] |-> stop_age_reg <= DRAIN_MAX);
+    a_restart_bound: assert property (restarting_reg |-> retry_age_reg <= RESTART_MAX);
+    a_retry_once: assert property (fm_retry[c] |-> open_reg && (attempts_reg == 2'd1));
+    a_job_bound: assert property (open_reg |-> job_clock_reg <= first_bound_reg + attempt_bound_reg + JOB_SLACK);
+    a_end_status: assert property (fm_end[c] |-> (status == `OZP_ST_ABORTED) ||
         ((status >= `OZP_ST_FAULT_RESIDUE) && (status <= `OZP_ST_FAULT_WATCHDOG)));
   end
 
