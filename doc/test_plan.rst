@@ -859,7 +859,10 @@ read from ``wd_bound``, ``cfg_wd_allow`` and ``dma_burst``:
    * - ``a_end_status``
      - ``fm_end`` carries a fault or ABORTED status
 
-The scrub property is also a concurrent assertion there. For the ring
+With an expiry eight counts late on a copy of ``ozp_fault_ctx``,
+``a_wdog_counted`` fires in ``watchdog_once`` for seven cycles, while the case's
+own checks still pass. The scrub property is also a concurrent assertion
+there. For the ring
 properties the testbench's scoreboard already matches every completion record
 to its descriptor and reports a descriptor without one when the case ends.
 
