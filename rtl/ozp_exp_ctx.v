@@ -190,6 +190,7 @@ module ozp_exp_ctx #(
   wire fold_alu_req;
   wire alu_state;
   wire running;
+  reg wd_count_en_reg;  // the fault manager's count enable, one cycle late
   wire drain_clear;
   wire chain_busy;
   wire [1:0] eng_slot_wait;
@@ -355,8 +356,19 @@ module ozp_exp_ctx #(
   // WATCHDOG AND STATUS OUTPUTS
   assign running = ((state_reg >= S_LOAD) && (state_reg <= S_HOLD)) || (state_reg == S_CRT) ||
       (state_reg == S_FOLD);
-  assign wd_count_en = running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) &
-      ~alu_wait_reg & ~fm_stop;
+  // The enable is registered because the CRT program's ALU request is a deep
+  // path and the fault manager adds a 32-bit count behind it. Counting one
+  // cycle late moves no expiry by more than a cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wd_count_en_reg <= 1'b0;
+    end else begin
+      wd_count_en_reg <= running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) & ~alu_wait_reg &
+          ~fm_stop;
+    end
+  end
+
+  assign wd_count_en = wd_count_en_reg & ~fm_stop;
   assign wd_req = ((state_reg == S_WDOG) | (wd_early_reg & bound_ready_reg)) & ~fm_stop;
   assign wd_bound = bound_value;
   assign idle = (state_reg == S_IDLE);
