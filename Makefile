@@ -26,6 +26,7 @@ help:
 	@echo "make elab    Yosys reads the design, no latch, loop, undriven or multiply driven net"
 	@echo "make test    unit and top-level tests"
 	@echo "make synth   Yosys to ASAP7 cells, OpenSTA at the slow corner (NUM_PE 8)"
+	@echo "make synth SYNTH_PARAMS=\"NUM_PE=2\"   the same with a top parameter overridden"
 	@echo "make synth-unit UNIT=ozp_mont_pe   the same for one unit top"
 	@echo "make mutants run the killed mutants against their cases, after make equiv"
 	@echo "make mutant-runs   the same without make equiv"
@@ -45,8 +46,10 @@ elab:
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # SYNTHESIS
+# SYNTH_PARAMS="NUM_PE=2" overrides top parameters and writes to ozp_pka_NUM_PE2
+SYNTH_PARAMS ?=
 synth:
-	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(TOP)
+	SYNTH_DIR=$(BUILD)/synth SYNTH_PARAMS="$(SYNTH_PARAMS)" syn/synth.sh $(TOP)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give the unit top as UNIT=<module>"; exit 1; }

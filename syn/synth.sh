@@ -2,7 +2,15 @@
 set -euo pipefail
 
 top=${1:-ozp_pka}
-out=${SYNTH_DIR:-build/synth}/$top
+params=${SYNTH_PARAMS:-}
+
+# A parameter override gets its own folder, named after it (ozp_pka_NUM_PE2).
+suffix=""
+for param in $params; do
+  [[ $param =~ ^[A-Z_][A-Z0-9_]*=[0-9]+$ ]] || { echo "synth: SYNTH_PARAMS takes NAME=number, not $param" >&2; exit 1; }
+  suffix+="_${param/=/}"
+done
+out=${SYNTH_DIR:-build/synth}/$top$suffix
 platforms=${FLOW_HOME:-/opt/orfs/flow}/platforms
 lib_dir=$platforms/asap7/lib/NLDM
 
@@ -21,6 +29,7 @@ cell_libs+=("$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
 
 export SYNTH_TOP=$top
 export SYNTH_OUT=$out
+export SYNTH_PARAMS=$params
 export SYNTH_CELL_LIBS="${cell_libs[*]}"
 export SYNTH_MACRO_LIBS="$lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_128x64.lib"
 export SYNTH_PERIOD=$(awk '$2 == "clock_period" { print $3 }' syn/constraints.sdc)

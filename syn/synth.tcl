@@ -7,6 +7,11 @@ set macro_libs $::env(SYNTH_MACRO_LIBS)
 set period $::env(SYNTH_PERIOD)
 set adder_map $::env(SYNTH_ADDER_MAP)
 
+set param_args {}
+foreach param $::env(SYNTH_PARAMS) {
+  lappend param_args -G $param
+}
+
 set lib_args {}
 foreach lib $cell_libs {
   lappend lib_args -liberty $lib
@@ -27,7 +32,7 @@ foreach lib $macro_libs {
 # DESIGN
 # The macros come from their Liberty views, so their simulation models in the
 # file list are blackboxed rather than elaborated.
-read_slang -f rtl/ozp_pka.f --top $top --keep-hierarchy \
+read_slang -f rtl/ozp_pka.f --top $top --keep-hierarchy {*}$param_args \
   --blackboxed-module fakeram7_2048x39 \
   --blackboxed-module fakeregfile_128x64
 hierarchy -check -top $top
