@@ -285,25 +285,36 @@ module ozp_dma (
   );
 
   // STORE PORT
-  // One request register serves the unpacker's writes and the staging reads.
-  // The arbiter picks only when the register is free, so a request that
-  // waits for sreq_ready keeps its payload.
+  // The request register is backed by a skid register, and the unpacker and
+  // the staging reads are offered the port only while the skid is empty. The
+  // store grants within the cycle, so this keeps sreq_ready away from the
+  // unpacker, the beat queue and the store writer.
   reg           sreq_valid_reg;
   reg           sreq_write_reg;
   reg  [SA-1:0] sreq_addr_reg;
   reg  [WW-1:0] sreq_wdata_reg;
+  reg           skid_valid_reg;
+  reg           skid_write_reg;
+  reg  [SA-1:0] skid_addr_reg;
+  reg  [WW-1:0] skid_wdata_reg;
   wire          port_free;
+  wire          sreq_open;
   wire [   1:0] port_req;
   wire [   1:0] port_grant;
   wire          unused_port_grant_id;
   wire          port_load;
+  wire          load_write;
+  wire [SA-1:0] load_addr;
+  wire [WW-1:0] load_wdata;
 
-  assign port_free       = !sreq_valid_reg || sreq_ready;
+  assign port_free       = !skid_valid_reg;
+  assign sreq_open       = !sreq_valid_reg || sreq_ready;
   assign port_req        = {stage_rd_valid, unpack_wr_valid};
   assign port_load       = port_free && (port_req != 2'd0);
   assign unpack_wr_taken = port_load && port_grant[0];
   assign stage_rd_taken  = port_load && port_grant[1];
-  assign unpack_wr_idle  = !(sreq_valid_reg && sreq_write_reg) || sreq_ready;
+  assign unpack_wr_idle  = !(skid_valid_reg && skid_write_reg) &&
+      (!(sreq_valid_reg && sreq_write_reg) || sreq_ready);
 
   ozp_rr_arb #(
       .N (2),
@@ -317,21 +328,52 @@ module ozp_dma (
       .grant_id(unused_port_grant_id)
   );
 
+  assign load_write = port_grant[0];
+  assign load_addr  = port_grant[0] ? unpack_wr_addr : stage_rd_addr;
+  assign load_wdata = port_grant[0] ? unpack_wr_data : {WW{1'b0}};
+
+  // Request register, from the skid first
   always @(posedge clk) begin
     if (!rst_n) begin
       sreq_valid_reg <= 1'b0;
       sreq_write_reg <= 1'b0;
       sreq_addr_reg  <= {SA{1'b0}};
       sreq_wdata_reg <= {WW{1'b0}};
+    end else if (sreq_open) begin
+      if (skid_valid_reg) begin
+        sreq_valid_reg <= 1'b1;
+        sreq_write_reg <= skid_write_reg;
+        sreq_addr_reg  <= skid_addr_reg;
+        sreq_wdata_reg <= skid_wdata_reg;
+      end else if (port_load) begin
+        sreq_valid_reg <= 1'b1;
+        sreq_write_reg <= load_write;
+        sreq_addr_reg  <= load_addr;
+        sreq_wdata_reg <= load_wdata;
+      end else begin
+        sreq_valid_reg <= 1'b0;
+        sreq_write_reg <= 1'b0;
+        sreq_wdata_reg <= {WW{1'b0}};
+      end
+    end
+  end
+
+  // Skid register, filled while the request register is held
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid_reg <= 1'b0;
+      skid_write_reg <= 1'b0;
+      skid_addr_reg  <= {SA{1'b0}};
+      skid_wdata_reg <= {WW{1'b0}};
+    end else if (sreq_open) begin
+      skid_valid_reg <= 1'b0;
+      skid_write_reg <= 1'b0;
+      skid_wdata_reg <= {WW{1'b0}};
     end else if (port_load) begin
-      sreq_valid_reg <= 1'b1;
-      sreq_write_reg <= port_grant[0];
-      sreq_addr_reg  <= port_grant[0] ? unpack_wr_addr : stage_rd_addr;
-      sreq_wdata_reg <= port_grant[0] ? unpack_wr_data : {WW{1'b0}};
-    end else if (sreq_ready) begin
-      sreq_valid_reg <= 1'b0;
-      sreq_write_reg <= 1'b0;
-      sreq_wdata_reg <= {WW{1'b0}};
+      skid_valid_reg <= 1'b1;
+      skid_write_reg <= load_write;
+      skid_addr_reg  <= load_addr;
+      skid_wdata_reg <= load_wdata;
     end
   end
 

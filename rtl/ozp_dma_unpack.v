@@ -224,9 +224,11 @@ module ozp_dma_unpack (
   end
 
   // BEAT AND CHUNK DATA
-  // Both are cleared at the end of a load so that no operand bytes remain.
+  // Both are cleared in the cycle after a load ends so that no operand bytes
+  // remain. The clear follows the registered response rather than ld_done,
+  // which waits on the store port ready.
   always @(posedge clk) begin
-    if (!rst_n || ld_done) begin
+    if (!rst_n || rsp_valid_reg) begin
       beat_reg <= {DW{1'b0}};
       prev_reg <= {WW{1'b0}};
     end else begin

@@ -12,48 +12,49 @@ module ozp_rr_arb #(
 );
 
   reg     [N-1:0] above_reg;  // requesters after the last winner
-  reg     [N-1:0] masked;
-  reg             found_hi;
-  reg             found_lo;
-  reg     [N-1:0] grant_hi;
-  reg     [N-1:0] grant_lo;
-  reg     [NW-1:0] id_hi;
-  reg     [NW-1:0] id_lo;
+  reg     [N-1:0] ahead       [0:N-1];  // requesters that win over each one
+  reg     [N-1:0] below_grant;  // requesters above the granted one
   integer         k;
+  integer         j;
+
+  // PRIORITY MASKS
+  // The masks depend on above_reg alone, so a request passes one AND-OR level
+  // to its grant. Requester j wins over k if it is after the last winner and k
+  // is not, or if both are on the same side and j has the lower index.
+  always @(*) begin
+    for (k = 0; k < N; k = k + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        ahead[k][j] = (j != k) && ((above_reg[j] && !above_reg[k]) ||
+            ((above_reg[j] == above_reg[k]) && (j < k)));
+      end
+    end
+  end
 
   // GRANT
   always @(*) begin
-    masked   = req & above_reg;
-    found_hi = 1'b0;
-    found_lo = 1'b0;
-    grant_hi = {N{1'b0}};
-    grant_lo = {N{1'b0}};
-    id_hi    = {NW{1'b0}};
-    id_lo    = {NW{1'b0}};
+    grant    = {N{1'b0}};
+    grant_id = {NW{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
-      if (!found_hi && masked[k]) begin
-        found_hi    = 1'b1;
-        grant_hi[k] = 1'b1;
-        id_hi       = k[NW-1:0];
-      end
-      if (!found_lo && req[k]) begin
-        found_lo    = 1'b1;
-        grant_lo[k] = 1'b1;
-        id_lo       = k[NW-1:0];
-      end
+      grant[k] = req[k] && ((req & ahead[k]) == {N{1'b0}});
     end
-    grant    = found_hi ? grant_hi : grant_lo;
-    grant_id = found_hi ? id_hi : id_lo;
+    for (k = 0; k < N; k = k + 1) begin
+      grant_id = grant_id | ({NW{grant[k]}} & k[NW-1:0]);
+    end
   end
 
   // PRIORITY
+  always @(*) begin
+    below_grant = {N{1'b0}};
+    for (k = 1; k < N; k = k + 1) begin
+      below_grant[k] = below_grant[k-1] | grant[k-1];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       above_reg <= {N{1'b1}};
     end else if (advance && (req != {N{1'b0}})) begin
-      for (k = 0; k < N; k = k + 1) begin
-        above_reg[k] <= (k > grant_id);
-      end
+      above_reg <= below_grant;
     end
   end
 
