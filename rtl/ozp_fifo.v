@@ -22,6 +22,8 @@ module ozp_fifo #(
   reg  [AW:0]      count_reg;
   wire             push;
   wire             pop;
+  wire [AW:0]      count_up;
+  wire [AW:0]      count_down;
   integer          i;
 
   assign in_ready  = (count_reg != DEPTH[AW:0]);
@@ -30,6 +32,10 @@ module ozp_fifo #(
   assign count     = count_reg;
   assign push      = in_valid & in_ready;
   assign pop       = out_valid & out_ready;
+
+  // Both counts are formed ahead of the handshakes, which only select one.
+  assign count_up   = count_reg + 1'b1;
+  assign count_down = count_reg - 1'b1;
 
   // POINTERS
   always @(posedge clk) begin
@@ -44,7 +50,11 @@ module ozp_fifo #(
       if (pop) begin
         rd_ptr_reg <= (rd_ptr_reg == DEPTH[AW-1:0] - 1'b1) ? {AW{1'b0}} : rd_ptr_reg + 1'b1;
       end
-      count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, pop};
+      if (push && !pop) begin
+        count_reg <= count_up;
+      end else if (pop && !push) begin
+        count_reg <= count_down;
+      end
     end
   end
 
