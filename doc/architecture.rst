@@ -545,6 +545,32 @@ Each context owns two banks of 2,048 words. A word is 72 bits (64 data and an
 through ``ozp_ram_sp``. Reads are registered at the macro output and again after
 decode, hence the three-cycle latency.
 
+Grant timing
+------------
+
+A port's ``sreq_ready`` is formed in the cycle of the request from the requests
+of every port, so it lies on paths that start in one requester and end in
+another. We keep the store's share of those paths short and end them early in
+the DMA:
+
+* Each port's bank select is a compare of three address bits, gated with its
+  valid. Requesters drive both from registers.
+* Each bank's round-robin arbiter keeps its priority in a register. The set of
+  requesters that win over each one is formed from that register alone, so a
+  request passes one AND-OR level to its grant. ``sreq_ready`` is the OR of the
+  eight banks' grants for the port.
+* The DMA drives its port from a request register backed by a skid register.
+  The unpacker and the staging reads are offered the port while the skid is
+  empty, so ``sreq_ready`` reaches only the enables of the two registers and
+  the unpacker's end-of-load check. It never reaches the beat queue counts.
+* A FIFO count selects between its incremented and decremented values, so the
+  handshakes that arrive late only pick one.
+
+No cycle was added. A read returns exactly ``OZP_STORE_LAT`` cycles after its
+handshake, and the DMA's skid register changes neither its request rate nor the
+order of its requests. A load's response still waits until its last store write
+has been accepted, including one held in the skid register.
+
 Region map
 ----------
 
