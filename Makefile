@@ -46,7 +46,12 @@ elab:
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # SYNTHESIS
-# SYNTH_PARAMS="NUM_PE=2" overrides top parameters and writes to ozp_pka_NUM_PE2
+# SYNTH_PARAMS overrides top parameters and names the output folder after them,
+# for example SYNTH_PARAMS="NUM_PE=2" writes to ozp_pka_NUM_PE2. We time the
+# paths between units at NUM_PE 2. Every unit and every bus between units is
+# kept, and only the copies of the processing element go, which take most of
+# the two hours of the NUM_PE 8 run. A net that reaches every element drives a
+# quarter of its load there, so the array's broadcast paths read optimistic.
 SYNTH_PARAMS ?=
 synth:
 	SYNTH_DIR=$(BUILD)/synth SYNTH_PARAMS="$(SYNTH_PARAMS)" syn/synth.sh $(TOP)
