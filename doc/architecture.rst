@@ -554,7 +554,8 @@ another. We keep the store's share of those paths short and end them early in
 the DMA:
 
 * Each port's bank select is a compare of three address bits, gated with its
-  valid. Requesters drive both from registers.
+  valid. A requester should drive both from registers, because the select of
+  one port feeds the ready of every other port on that bank.
 * Each bank's round-robin arbiter keeps its priority in a register. The set of
   requesters that win over each one is formed from that register alone, so a
   request passes one AND-OR level to its grant. ``sreq_ready`` is the OR of the
@@ -562,7 +563,7 @@ the DMA:
 * The DMA drives its port from a request register backed by a skid register.
   The unpacker and the staging reads are offered the port while the skid is
   empty, so ``sreq_ready`` reaches only the enables of the two registers and
-  the unpacker's end-of-load check. It never reaches the beat queue counts.
+  the unpacker's end-of-load check. It does not reach the beat queue counts.
 * A FIFO count selects between its incremented and decremented values, so the
   handshakes that arrive late only pick one.
 
