@@ -175,11 +175,19 @@ Operand load and result store (sequencer to DMA)
   every store write has been accepted, with ``ld_rsp_err`` for any SLVERR or
   DECERR. The DMA accepts further loads while earlier ones are in flight and
   answers them in order.
-* ``st_req`` {ctx, src, words, haddr, bytes}: read ``words`` store words from
-  ``src`` into the staging buffer. If any read has ``srsp_ded`` the store ends
-  with status ECC and nothing is written. Otherwise the low ``bytes`` bytes of the
-  value are written big-endian at ``haddr``. ``st_rsp_valid`` pulses after the
-  last write response with ``st_rsp_status`` (OK, BUS, ECC, DROP).
+* ``st_req`` {ctx, src, words, haddr, bytes, res}: read ``words`` store words
+  from ``src`` into the staging buffer. ``res`` is the residue mod 2^16 − 1 of
+  the value as its producer checked it. If any read has ``srsp_ded`` the store
+  ends with status ECC and nothing is written. If the residue of the words read
+  differs from ``res``, the store ends with DROP, nothing is written and
+  ``st_res_err[c]`` pulses. If a staged word cannot be corrected before the
+  first AW, the store ends with ECC, nothing is written and
+  ``st_stage_ded[c]`` pulses. Otherwise the low ``bytes`` bytes of the value
+  are written big-endian at ``haddr``. ``st_rsp_valid`` pulses after the last
+  write response with ``st_rsp_status`` (OK, BUS, ECC, DROP).
+* A staged word that cannot be corrected after the first AW pulses
+  ``st_stage_ded[c]`` once. That beat and every later beat of the store go out
+  with WSTRB zero, and the store ends with ECC after its last write response.
 * ``st_released[c]`` pulses when the first AW of a store of context *c* is
   issued. If ``ctx_drop[c]`` is high at the moment the first AW would be issued,
   nothing is written and the status is DROP. Once the first AW is out, every beat
@@ -190,7 +198,7 @@ Operand load and result store (sequencer to DMA)
   that has not been answered. ``ctx_burst[c]`` pulses for every AR or AW issued for
   context *c*. ``dma_idle`` is high when no command is held and no AXI
   transaction is outstanding.
-* The staging buffer is zeroed after every store.
+* The staging buffer and its check bits are zeroed after every store.
 * ``st_released[c]`` rises in the cycle the DMA samples ``ctx_drop[c]`` low and
   commits the first AW, so ``ctx_drop`` must come straight from a register.
 * ``st_req_bytes`` is at most 512 and at most 8 ``st_req_words``, and
@@ -498,6 +506,12 @@ Fault manager
    * - ``det_verify[c]``
      - sequencer
      - CRT verification mismatch
+   * - ``st_res_err[c]``
+     - DMA
+     - Staged result residue differs from the checked one (residue detection)
+   * - ``st_stage_ded[c]``
+     - DMA
+     - Staged result word not correctable (double-bit detection, also after release)
 
 On a detection, abort or ring reset the fault manager raises ``fm_stop``. The
 sequencer issues nothing more for that context, flushes its slot, and raises
@@ -510,8 +524,17 @@ every other case (a detection in the second attempt, an abort or a ring reset)
 the fault manager pulses ``fm_end`` with the status, and the sequencer returns
 ``done``. No program writes over a region that it loaded, so a restart finds
 its operands intact.
-Detections after ``st_released`` are not acted on. ``ded_ctx`` counts as a
-detection only for a context in a job.
+Detections after ``st_released`` are not acted on, with one exception. An
+``st_stage_ded`` after release stops the context with FAULT_ECC and no retry,
+and the sequencer ends the job once the DMA has finished the store.
+``ded_ctx`` counts as a detection only for a context in a job.
+
+The per-context state holds the status of the attempt's first detection. If
+the context is found stopped with no status recorded (an upset of the state
+itself), the attempt is taken as a watchdog expiry, so ``fm_end`` never gives OK
+and OK comes only from the release path. Counter events are taken at the first
+detection of an attempt only, in the same order as the status (ECC, range,
+residue, verification, watchdog), so one attempt moves one counter.
 
 After a reset every context is dirty. The fault manager scrubs all four and
 raises ``init_done`` when they are clean. The ring manager allocates only clean
@@ -758,8 +781,10 @@ covers the old-word rule, the hold, and the address range.
      - 2
 
 This is 16 ``fakeram7_2048x39`` and 30 ``fakeregfile_128x64`` macros. The DMA
-result staging buffer (64 × 64, a shift register drained from its head) and
-every FIFO stay as flops at 4,096 bits or fewer.
+result staging buffer and every FIFO stay as flops. The staging buffer is a
+shift register drained from its head, so it cannot sit in a macro, and it holds
+64 words of 72 bits (4,608 bits) since every word keeps its SECDED code. Every
+FIFO is 4,096 bits or fewer.
 
 Montgomery array
 ================
@@ -1261,4 +1286,36 @@ Recovery
   status of that attempt's first detection, writes no result, and scrubs the
   context.
 * Once the result is released and its first burst issued, detections are not
-  acted on and every issued burst finishes.
+  acted on and every issued burst finishes. An uncorrectable staged word is
+  the one exception (see Result release).
+
+Result release
+--------------
+
+The job's result is written by the auxiliary ALU (FINSUB for MODEXP, MULTIEXP,
+MODMUL and FOLD jobs, the final MODADD for CRT). The sequencer keeps the
+residue that the ALU's own check computed for that result and sends it with
+``st_req``. Nothing between that check and the memory can change the value
+unseen:
+
+* The DMA sums the residue of every word that it reads from the store, after
+  SECDED correction, and compares it with the sequencer's copy before the first
+  AW. The expected value is never taken from the words that the DMA reads, so
+  a wrong source address (another region, another context, a shifted word) is
+  caught unless the two values agree mod 2^16 − 1.
+* The digit sums are pipelined: one stage adds the four 16-bit digits of a word,
+  one accumulates them in 25 bits without end-around carry, and one folds the
+  sum once to 17 bits after the last word. The comparison accepts the folded sum
+  or the folded sum less 2^16 − 1.
+* Each staged word is encoded again as it enters the buffer, from the same
+  corrected word that the residue is summed from, and keeps its 8-bit code while
+  it moves down the buffer. The two head words are decoded into a group register
+  one load ahead of the beat that uses them, so the decoders add no logic to the
+  beat path.
+* The realignment registers after the decoders (the group and carry registers
+  and the W register) carry no code. A flip there is not detected.
+
+The check and the first group load take the two cycles after the last store
+read, and the prime load of an unaligned result shares them. The release starts
+one cycle later than before for a result that needs a prime and two cycles
+later for one that does not.

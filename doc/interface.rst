@@ -450,8 +450,9 @@ from the size fields.
 
 An exponent string may hold bits above its stated length. They are ignored.
 The result is written only when the job completes with OK, and then exactly its
-8 s bytes are written. Nothing else in memory is written except the completion
-record.
+8 s bytes are written. The two exceptions begin after the first result AW (a
+write error, and an uncorrectable staged word, under Detection and recovery).
+Nothing else in memory is written except the completion record.
 
 Jobs
 ====
@@ -614,6 +615,57 @@ Status codes
 A fault status names the first detection of the failing attempt. A bus error on
 an operand read is reported only after every outstanding response of the job
 has arrived.
+
+Detection and recovery
+----------------------
+
+An attempt of a job fails on a residue or row-count mismatch, a range
+violation, a CRT verification mismatch, a double-bit error in the operand store
+or the result staging buffer, or a watchdog expiry. The first failed attempt is
+restarted once, from the operands in the store, or with every operand loaded
+again when any load of the attempt had not answered when the context was
+stopped. The completion then carries RETRIED. A second failed attempt completes
+with the status of its first detection and writes no result.
+
+The first result AW is the release point. Before it, the result is checked on
+its way out of the store:
+
+* Every word read into the DMA's staging buffer is summed mod 2^16 − 1 after
+  SECDED correction and compared with the residue that the auxiliary ALU
+  checked when it wrote the job's result (the final subtraction, or the last
+  modular addition of a CRT job). A mismatch is a residue detection.
+* Every staged word keeps its own SECDED code, which is decoded as the beats are
+  formed. A single-bit error is corrected and not counted. A double-bit error
+  is a double-bit detection.
+
+Either detection before the first result AW fails the attempt with no result
+byte written. Once the first result AW is out, the burst always finishes:
+
+* A double-bit error in a staged word found after the first result AW gives
+  WSTRB zero on that beat and on every later beat of the result. The job
+  completes with FAULT_ECC and is not retried. The bytes written before it are
+  bytes of the correct result.
+* Any other detection, abort or ring reset in the cycle of the first result AW
+  or later is not acted on. The job completes with its own status.
+
+When a context is stopped after a detection and an abort or ring reset for its
+ring arrives before the job has ended, the job ends with ABORTED (or with no
+completion record for a ring reset) and no further attempt starts. RETRIED is
+set only if a restart had already happened. A stop of a context with no
+detection behind it is treated as a watchdog expiry of that attempt.
+
+A bus error on an operand read and a detection in the same attempt are
+resolved in favour of the detection. The retry then loads every operand again,
+and BUS_ERROR is reported if the read fails again.
+
+Each failed attempt adds one count, to the counter of the detection that gives
+its status. When several detections of one context arrive in the same cycle,
+the status and the count follow this order: double-bit error, range, residue
+and row count, verification, watchdog. Detections while the context is stopped,
+and detections after release other than a staged double-bit error, are not
+counted, and the watchdog does not count while the context is stopped.
+CNT_ECC_UNC is the exception, since it counts every store read and staged word
+with a double-bit error.
 
 Completion record
 =================

@@ -21,6 +21,7 @@ module ozp_aux_alu (
     output wire [     `OZP_AF_W-1:0] rsp_flags,
     output wire                      rsp_det,
     output wire                      rsp_det_range,  // the detection is the FOLD range check
+    output wire [      `OZP_RES_W-1:0] rsp_res,  // checked residue of the written result
     // store port
     output wire                      sreq_valid,
     input  wire                      sreq_ready,
@@ -1061,6 +1062,7 @@ module ozp_aux_alu (
   // the same operation takes precedence, as in the array.
   assign rsp_det = det_reg || !supported || (op_fold && (fold_range_bad || fold_arg_bad_reg));
   assign rsp_det_range = op_fold && fold_range_bad && !det_reg;
+  assign rsp_res = expected_reg;
 
   assign rsp_flags[`OZP_AF_ZERO] = op_check && flag_zero_reg;
   assign rsp_flags[`OZP_AF_ODD] = op_check && flag_odd_reg;

@@ -188,6 +188,7 @@
 `define OZP_AF_W          8
 
 // DMA STORE RESPONSE
+`define OZP_RES_W         16        // residues mod 2^16 - 1
 `define OZP_DST_OK        2'd0
 `define OZP_DST_BUS       2'd1
 `define OZP_DST_ECC       2'd2

@@ -81,10 +81,13 @@ module ozp_dma (
     input  wire [  `OZP_LEN_W-1:0] st_req_words,
     input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     input  wire [             9:0] st_req_bytes,
+    input  wire [   `OZP_RES_W-1:0] st_req_res,
     output wire                    st_rsp_valid,
     output wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     output wire [             1:0] st_rsp_status,
     output wire [`OZP_NUM_CTX-1:0] st_released,
+    output wire [`OZP_NUM_CTX-1:0] st_res_err,
+    output wire [`OZP_NUM_CTX-1:0] st_stage_ded,
 
     // CONTEXT STATUS
     output wire [`OZP_NUM_CTX-1:0] ctx_busy,
@@ -268,6 +271,7 @@ module ozp_dma (
       .st_req_words (st_req_words),
       .st_req_haddr (st_req_haddr),
       .st_req_bytes (st_req_bytes),
+      .st_req_res   (st_req_res),
       .st_rsp_valid (st_rsp_valid),
       .st_rsp_ctx   (st_rsp_ctx),
       .st_rsp_status(st_rsp_status),
@@ -281,7 +285,9 @@ module ozp_dma (
       .srsp_valid   (srsp_valid),
       .srsp_data    (srsp_data),
       .srsp_ded     (srsp_ded),
-      .aw_burst     (aw_burst)
+      .aw_burst     (aw_burst),
+      .res_err      (st_res_err),
+      .stage_ded    (st_stage_ded)
   );
 
   // STORE PORT

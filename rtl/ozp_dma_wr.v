@@ -36,6 +36,7 @@ module ozp_dma_wr (
     input  wire [  `OZP_LEN_W-1:0] st_req_words,
     input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     input  wire [             9:0] st_req_bytes,
+    input  wire [   `OZP_RES_W-1:0] st_req_res,
     output wire                    st_rsp_valid,
     output wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     output wire [             1:0] st_rsp_status,
@@ -53,7 +54,11 @@ module ozp_dma_wr (
     input  wire                    srsp_ded,
 
     // BURST PULSES
-    output wire [`OZP_NUM_CTX-1:0] aw_burst
+    output wire [`OZP_NUM_CTX-1:0] aw_burst,
+
+    // STAGING DETECTIONS
+    output wire [`OZP_NUM_CTX-1:0] res_err,
+    output wire [`OZP_NUM_CTX-1:0] stage_ded
 );
 
   localparam NC = `OZP_NUM_CTX;
@@ -68,10 +73,13 @@ module ozp_dma_wr (
   localparam STAGE_AW = 6;
   localparam ORDER_DEPTH = 8;  // write bursts between AW load and B
   localparam ORDER_AW = 3;
+  localparam RES_W = `OZP_RES_W;
+  localparam DIGIT_W = RES_W + 2;
+  localparam ACC_W = RES_W + 9;  // 127 digit sums without overflow
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_FILL = 3'd1;
-  localparam [2:0] S_PRIME = 3'd2;
+  localparam [2:0] S_CHECK = 3'd2;
   localparam [2:0] S_READY = 3'd3;
   localparam [2:0] S_SEND = 3'd4;
 
@@ -98,6 +106,7 @@ module ozp_dma_wr (
   reg  [         3:0] tail_reg;  // lane of the last byte
   reg  [         3:0] offset_reg;  // window offset of a beat
   reg                 prime_reg;  // one group is consumed before the first beat
+  reg                 check_step_reg;
   reg  [         6:0] beats_reg;
   reg  [      LW-1:0] rd_left_reg;
   reg  [      SA-1:0] rd_addr_reg;
@@ -117,6 +126,8 @@ module ozp_dma_wr (
 
   wire                st_fire;
   wire                drop;
+  wire                group_poison;
+  wire                residue_ok;
   wire                fill_over;
   wire                finish;
   reg  [         1:0] finish_status;
@@ -167,7 +178,7 @@ module ozp_dma_wr (
   assign room_4k = 9'd256 - {1'b0, aw_addr_reg[7:0]};
   assign burst_cap = (room_4k < 9'd16) ? room_4k[4:0] : 5'd16;
   assign burst_beats = (aw_left_reg < {2'd0, burst_cap}) ? aw_left_reg : {2'd0, burst_cap};
-  assign store_aw_req = ((state_reg == S_READY) && !drop && (beats_reg != 7'd0)) ||
+  assign store_aw_req = ((state_reg == S_READY) && !drop && !group_poison && (beats_reg != 7'd0)) ||
       ((state_reg == S_SEND) && (aw_left_reg != 7'd0));
   assign aw_req = {store_aw_req, cpl_wait_reg};
   assign aw_load = !aw_valid_reg && (out_count_reg != ORDER_DEPTH[3:0]) && (aw_req != 2'd0);
@@ -281,7 +292,13 @@ module ozp_dma_wr (
   // group taken at the store's fixed offset.
   wire [  WW-1:0] head0;
   wire [  WW-1:0] head1;
+  wire            head_ded;
   wire [  DW-1:0] group;
+  reg  [  DW-1:0] group_reg;  // decoded head, one load ahead of the beat
+  reg             group_bad_reg;  // group_reg holds an uncorrectable word
+  reg             poison_reg;  // an uncorrectable word has been loaded
+  wire            group_load;
+  wire            carry_load;
   wire [2*DW-1:0] window;
   wire [2*DW-1:0] window_shifted;
   wire [  SW-1:0] first_lanes;
@@ -301,11 +318,11 @@ module ozp_dma_wr (
     end
   endgenerate
 
-  assign window         = {group, carry_reg};
+  assign window         = {group_reg, carry_reg};
   assign window_shifted = window >> {offset_reg, 3'b000};
   assign first_lanes    = w_first_reg ? (16'hffff << head_reg) : 16'hffff;
   assign last_lanes     = (w_left_reg == 7'd1) ? (16'hffff >> (4'd15 - tail_reg)) : 16'hffff;
-  assign beat_strb      = first_lanes & last_lanes;
+  assign beat_strb      = first_lanes & last_lanes & {SW{!group_poison}};
   assign beat_data      = window_shifted[DW-1:0] & beat_mask;
 
   wire          unused_window = &{1'b0, window_shifted[2*DW-1:DW], m_axi_bresp[0]};
@@ -319,13 +336,11 @@ module ozp_dma_wr (
   wire          w_load;
   wire          w_store;
   wire          w_burst_end;
-  wire          pack_shift;
 
   assign w_load      = (!w_valid_reg || m_axi_wready) && wq_valid;
   assign w_store     = w_load && !wq_cpl;
   assign w_burst_end = wq_cpl || (w_count_reg == wq_len);
   assign wq_pop      = w_load && w_burst_end;
-  assign pack_shift  = (state_reg == S_PRIME) || w_store;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -358,6 +373,25 @@ module ozp_dma_wr (
   assign m_axi_wstrb  = w_strb_reg;
   assign m_axi_wlast  = w_last_reg;
 
+  // GROUP LOADS
+  // The first load takes the top group before any beat. With a prime the
+  // second load moves it into the carry, as every load during the burst does.
+  assign group_load = ((state_reg == S_CHECK) && (!check_step_reg || prime_reg)) || w_store;
+  assign carry_load = ((state_reg == S_CHECK) && check_step_reg && prime_reg) || w_store;
+  assign group_poison = group_bad_reg || poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || finish) begin
+      group_reg     <= {DW{1'b0}};
+      group_bad_reg <= 1'b0;
+      poison_reg    <= 1'b0;
+    end else if (group_load) begin
+      group_reg     <= group;
+      group_bad_reg <= head_ded;
+      poison_reg    <= group_poison;
+    end
+  end
+
   // STAGING BUFFER
   wire fill_valid;
 
@@ -373,23 +407,85 @@ module ozp_dma_wr (
       .fill_valid(fill_valid),
       .fill_index(fill_index_reg),
       .fill_data (srsp_data),
-      .shift     (pack_shift),
+      .shift     (group_load),
       .head0     (head0),
-      .head1     (head1)
+      .head1     (head1),
+      .head_ded  (head_ded)
   );
+
+  // STAGED RESIDUE
+  // Every word read for the store, after correction, is summed mod 2^16 - 1
+  // and compared with the residue that the sequencer sent with the request.
+  // The digit sums are kept wide and folded once after the last word, so no
+  // adder in the loop needs an end-around carry.
+  reg  [DIGIT_W-1:0] digits_reg;
+  reg                digits_valid_reg;
+  reg  [  ACC_W-1:0] res_acc_reg;
+  reg  [    RES_W:0] res_fold_reg;
+  reg  [  RES_W-1:0] res_expected_reg;
+  reg  [  RES_W-1:0] res_below_reg;  // expected minus one, for a folded sum past 2^16 - 1
+  reg                res_zero_reg;  // expected is 0 or 2^16 - 1
+  wire               fold_zero;
+
+  always @(posedge clk) begin
+    if (!rst_n || st_fire) begin
+      digits_reg       <= {DIGIT_W{1'b0}};
+      digits_valid_reg <= 1'b0;
+      res_acc_reg      <= {ACC_W{1'b0}};
+      res_fold_reg     <= {(RES_W + 1) {1'b0}};
+    end else begin
+      digits_valid_reg <= srsp_valid && (state_reg == S_FILL);
+      if (srsp_valid) begin
+        digits_reg <= {2'b00, srsp_data[15:0]} + {2'b00, srsp_data[31:16]} +
+            {2'b00, srsp_data[47:32]} + {2'b00, srsp_data[63:48]};
+      end
+      if (digits_valid_reg) begin
+        res_acc_reg <= res_acc_reg + {{(ACC_W - DIGIT_W) {1'b0}}, digits_reg};
+      end
+      res_fold_reg <= {1'b0, res_acc_reg[RES_W-1:0]} +
+          {{(2 * RES_W + 1 - ACC_W) {1'b0}}, res_acc_reg[ACC_W-1:RES_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_expected_reg <= {RES_W{1'b0}};
+      res_below_reg    <= {RES_W{1'b0}};
+      res_zero_reg     <= 1'b0;
+    end else if (st_fire) begin
+      res_expected_reg <= st_req_res;
+      res_below_reg    <= st_req_res - {{(RES_W - 1) {1'b0}}, 1'b1};
+      res_zero_reg     <= (&st_req_res) || (~|st_req_res);
+    end
+  end
+
+  assign fold_zero = (&res_fold_reg[RES_W-1:0]) || (~|res_fold_reg[RES_W-1:0]);
+  assign residue_ok = res_fold_reg[RES_W] ? (res_fold_reg[RES_W-1:0] == res_below_reg) :
+      ((res_fold_reg[RES_W-1:0] == res_expected_reg) || (fold_zero && res_zero_reg));
 
   // STORE END
   wire b_store_last;
 
   assign b_store_last = b_fire && !bq_cpl && bq_last;
-  assign finish = (fill_over && ded_reg) ||
-      ((state_reg == S_READY) && (drop || (beats_reg == 7'd0))) || b_store_last;
+  wire residue_end;
 
+  assign residue_end = (state_reg == S_CHECK) && check_step_reg && !residue_ok;
+  assign finish = (fill_over && ded_reg) || residue_end ||
+      ((state_reg == S_READY) && (drop || group_poison || (beats_reg == 7'd0))) || b_store_last;
+
+  // An uncorrectable staged word after release still ends with ECC, so the
+  // sequencer waits for the fault manager instead of reporting OK.
   always @(*) begin
     if (state_reg == S_FILL) begin
       finish_status = `OZP_DST_ECC;
+    end else if (state_reg == S_CHECK) begin
+      finish_status = `OZP_DST_DROP;
     end else if (state_reg == S_READY) begin
-      finish_status = drop ? `OZP_DST_DROP : `OZP_DST_OK;
+      if (drop) finish_status = `OZP_DST_DROP;
+      else if (group_poison) finish_status = `OZP_DST_ECC;
+      else finish_status = `OZP_DST_OK;
+    end else if (group_poison) begin
+      finish_status = `OZP_DST_ECC;
     end else begin
       finish_status = (b_err_reg || m_axi_bresp[1]) ? `OZP_DST_BUS : `OZP_DST_OK;
     end
@@ -404,6 +500,7 @@ module ozp_dma_wr (
       tail_reg       <= 4'd0;
       offset_reg     <= 4'd0;
       prime_reg      <= 1'b0;
+      check_step_reg <= 1'b0;
       beats_reg      <= 7'd0;
       rd_left_reg    <= {LW{1'b0}};
       rd_addr_reg    <= {SA{1'b0}};
@@ -426,6 +523,7 @@ module ozp_dma_wr (
             tail_reg <= span_last[3:0];
             offset_reg <= offset_new[3:0];
             prime_reg <= offset_new[4];
+            check_step_reg <= 1'b0;
             beats_reg <= beats_new;
             rd_left_reg <= st_req_words;
             rd_addr_reg    <= st_req_src + {{(SA - LW) {1'b0}}, st_req_words} - {{(SA - 1) {1'b0}}, 1'b1};
@@ -458,16 +556,15 @@ module ozp_dma_wr (
             end
           end
           if (fill_over) begin
-            if (ded_reg) begin
-              state_reg <= S_IDLE;
-            end else begin
-              state_reg <= prime_reg ? S_PRIME : S_READY;
-            end
+            state_reg <= ded_reg ? S_IDLE : S_CHECK;
           end
         end
 
-        S_PRIME: begin
-          state_reg <= S_READY;
+        S_CHECK: begin
+          check_step_reg <= 1'b1;
+          if (check_step_reg) begin
+            state_reg <= residue_ok ? S_READY : S_IDLE;
+          end
         end
 
         S_READY: begin
@@ -503,8 +600,8 @@ module ozp_dma_wr (
   always @(posedge clk) begin
     if (!rst_n || finish) begin
       carry_reg <= {DW{1'b0}};
-    end else if (pack_shift) begin
-      carry_reg <= group;
+    end else if (carry_load) begin
+      carry_reg <= group_reg;
     end
   end
 
@@ -556,6 +653,22 @@ module ozp_dma_wr (
   assign cpl_rsp_valid = cpl_rsp_valid_reg;
   assign cpl_rsp_err   = cpl_rsp_err_reg;
 
+  // DETECTION PULSES
+  // A residue mismatch is reported only while the context runs, so a store
+  // that is dropped anyway adds no count.
+  reg res_err_reg;
+  reg stage_ded_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_err_reg   <= 1'b0;
+      stage_ded_reg <= 1'b0;
+    end else begin
+      res_err_reg   <= residue_end && !drop;
+      stage_ded_reg <= group_load && head_ded && !group_poison;
+    end
+  end
+
   // RELEASE AND BURST PULSES
   genvar c;
   generate
@@ -563,6 +676,8 @@ module ozp_dma_wr (
       localparam [CW-1:0] CTX_ID = c;
       assign st_released[c] = commit && (ctx_reg == CTX_ID);
       assign aw_burst[c]    = aw_fire && !aw_cpl_reg && (ctx_reg == CTX_ID);
+      assign res_err[c]     = res_err_reg && (ctx_reg == CTX_ID);
+      assign stage_ded[c]   = stage_ded_reg && (ctx_reg == CTX_ID);
     end
   endgenerate
 

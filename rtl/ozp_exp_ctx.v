@@ -39,6 +39,7 @@ module ozp_exp_ctx #(
     output wire [  `OZP_LEN_W-1:0] st_words,
     output wire [ `OZP_AXI_AW-1:0] st_haddr,
     output wire [             9:0] st_bytes,
+    output wire [  `OZP_RES_W-1:0] st_res,
     input  wire                    st_taken,
     input  wire                    st_rsp,
     input  wire [             1:0] st_rsp_status,
@@ -57,6 +58,7 @@ module ozp_exp_ctx #(
     input  wire                      alu_accept,
     input  wire                      alu_rsp,
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
+    input  wire [    `OZP_RES_W-1:0] alu_rsp_res,
 
     // ARRAY SLOTS, ONE PER CHAIN ENGINE
     output wire [              1:0] slot_req,
@@ -202,6 +204,7 @@ module ozp_exp_ctx #(
   // outstanding work
   reg [3:0] ld_count_reg;
   reg loaded_reg;  // every operand of the job is in the store
+  reg [`OZP_RES_W-1:0] st_res_reg;  // residue of the result to release
   reg retried_reg;
   reg ld_err_reg;
   reg [3:0] ld_index_reg;
@@ -524,6 +527,7 @@ module ozp_exp_ctx #(
   assign st_words = words_reg;
   assign st_haddr = ptr_result_reg;
   assign st_bytes = {words_reg, 3'd0};
+  assign st_res = st_res_reg;
   assign rel_req = (state_reg == S_RELEASE) & ~fm_stop;
   assign det_verify = verify_fail_reg;
 
@@ -1219,6 +1223,17 @@ module ozp_exp_ctx #(
         loaded_reg <= 1'b1;
       end
       ld_count_reg <= ld_count_reg + {3'd0, (ld_req & ld_taken)} - {3'd0, ld_rsp};
+    end
+  end
+
+  // RESULT RESIDUE
+  // The last ALU result written to the store source is the released value,
+  // and the DMA checks the staged copy against its residue.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_res_reg <= {`OZP_RES_W{1'b0}};
+    end else if (alu_rsp && (alu_dst == st_src)) begin
+      st_res_reg <= alu_rsp_res;
     end
   end
 

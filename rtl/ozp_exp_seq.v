@@ -34,6 +34,7 @@ module ozp_exp_seq (
     output wire [  `OZP_LEN_W-1:0] st_req_words,
     output wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     output wire [             9:0] st_req_bytes,
+    output wire [  `OZP_RES_W-1:0] st_req_res,
     input  wire                    st_rsp_valid,
     input  wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     input  wire [             1:0] st_rsp_status,
@@ -53,6 +54,7 @@ module ozp_exp_seq (
     input  wire                      alu_rsp_valid,
     input  wire [    `OZP_CTX_W-1:0] alu_rsp_ctx,
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
+    input  wire [    `OZP_RES_W-1:0] alu_rsp_res,
 
     // MONTGOMERY ARRAY
     output wire [            `OZP_NUM_SLOT-1:0] arr_cmd_valid,
@@ -95,7 +97,7 @@ module ozp_exp_seq (
   localparam SA = `OZP_SADDR_W;
   localparam POS_W = 12;
   localparam LD_W = `OZP_AXI_AW + 10 + SA + `OZP_LEN_W;
-  localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10;
+  localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10 + `OZP_RES_W;
   localparam ALU_W = `OZP_ALU_OP_W + `OZP_LEN_W + `OZP_ALU_ARG_W + 4 * SA;
 
   // PER-CONTEXT BUSES
@@ -153,6 +155,7 @@ module ozp_exp_seq (
       wire [    `OZP_LEN_W-1:0] st_words;
       wire [   `OZP_AXI_AW-1:0] st_haddr;
       wire [               9:0] st_bytes;
+      wire [      `OZP_RES_W-1:0] st_res;
       wire [ `OZP_ALU_OP_W-1:0] alu_op;
       wire [    `OZP_LEN_W-1:0] alu_len;
       wire [`OZP_ALU_ARG_W-1:0] alu_arg;
@@ -162,7 +165,7 @@ module ozp_exp_seq (
       wire [            SA-1:0] alu_dst;
 
       assign ld_req_data[c*LD_W+:LD_W]    = {ld_haddr, ld_bytes, ld_dst, ld_words};
-      assign st_req_data[c*ST_W+:ST_W]    = {st_src, st_words, st_haddr, st_bytes};
+      assign st_req_data[c*ST_W+:ST_W]    = {st_src, st_words, st_haddr, st_bytes, st_res};
       assign alu_req_data[c*ALU_W+:ALU_W] = {alu_op, alu_len, alu_arg, alu_x, alu_y, alu_m, alu_dst};
 
       ozp_exp_ctx #(
@@ -195,6 +198,7 @@ module ozp_exp_seq (
           .st_words     (st_words),
           .st_haddr     (st_haddr),
           .st_bytes     (st_bytes),
+          .st_res       (st_res),
           .st_taken     (st_taken[c]),
           .st_rsp       (st_rsp_valid && (st_rsp_ctx == c)),
           .st_rsp_status(st_rsp_status),
@@ -211,6 +215,7 @@ module ozp_exp_seq (
           .alu_accept   (alu_req_valid && alu_req_ready && (alu_req_ctx == c)),
           .alu_rsp      (alu_rsp_valid && (alu_rsp_ctx == c)),
           .alu_rsp_flags(alu_rsp_flags),
+          .alu_rsp_res  (alu_rsp_res),
           .slot_req     (slot_req[2*c+:2]),
           .slot_grant   (slot_grant[2*c+:2]),
           .slot_grant_id(slot_grant_id),
@@ -311,7 +316,7 @@ module ozp_exp_seq (
       .out_data (st_out)
   );
 
-  assign {st_req_src, st_req_words, st_req_haddr, st_req_bytes} = st_out;
+  assign {st_req_src, st_req_words, st_req_haddr, st_req_bytes, st_req_res} = st_out;
 
   // ALU CHANNEL
   ozp_exp_chan #(

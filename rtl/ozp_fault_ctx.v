@@ -22,6 +22,7 @@ module ozp_fault_ctx (
     input  wire        det_range,
     input  wire        det_residue,
     input  wire        det_verify,
+    input  wire        det_stage,  // uncorrectable staged result word
     // drain and release
     input  wire        st_released,
     input  wire        seq_drained,
@@ -71,19 +72,21 @@ module ozp_fault_ctx (
   reg               end_reg;
   reg               retry_reg;
   reg               second_reg;  // second attempt of the job
+  reg               late_reg;  // stopped after release, ends without a retry
   reg  [      31:0] count_reg;
   reg  [      31:0] bound_reg;
   reg               expired_reg;
   reg  [       5:0] ev_reg;
 
   wire              running;
-  wire              listening;
   wire              abort_hit;
   wire              fault_hit;
   wire              any_hit;
   wire              drain_ok;
   wire              fault_status;
   wire              restart;
+  wire              late_hit;
+  wire              orphan;
   wire [      32:0] bound_sum;
 
   // POOL
@@ -114,16 +117,22 @@ module ozp_fault_ctx (
   // A detection in the cycle of st_released is dropped, because the DMA has
   // already sampled ctx_drop low for that AW.
   assign running = (job_reg == JOB_RUN) && !st_released;
-  assign listening = running || (job_reg == JOB_STOP);
   assign abort_hit = abort_job || abort_pending_reg;
   assign fault_hit = det_ecc || det_range || det_residue || det_verify || expired_reg;
   assign any_hit = abort_hit || fault_hit;
   assign drain_ok = stop_seen_reg && seq_drained && !dma_busy;
 
+  // A staged word that cannot be corrected after release cannot hold back the
+  // burst, so the job ends FAULT_ECC once the burst is over. A stop without a
+  // recorded cause is taken as a watchdog detection, so OK comes only from the
+  // release path.
+  assign late_hit = (job_reg == JOB_OUT) && det_stage;
+  assign orphan = (job_reg == JOB_STOP) && (status_reg == `OZP_ST_OK);
+
   // A fault in the first attempt restarts the job. An abort ends it at once.
   assign fault_status = (status_reg >= `OZP_ST_FAULT_RESIDUE) &&
       (status_reg <= `OZP_ST_FAULT_WATCHDOG);
-  assign restart = drain_ok && fault_status && !second_reg && !abort_hit;
+  assign restart = drain_ok && fault_status && !second_reg && !late_reg && !abort_hit;
 
   // JOB
   always @(*) begin
@@ -152,9 +161,16 @@ module ozp_fault_ctx (
           else status_next = `OZP_ST_FAULT_WATCHDOG;
         end
       end
+      JOB_OUT: begin
+        if (det_stage) begin
+          job_next    = JOB_STOP;
+          status_next = `OZP_ST_FAULT_ECC;
+        end
+      end
       JOB_STOP: begin
         // An abort during the drain wins over the fault, so the job is not restarted.
-        if (abort_hit) status_next = `OZP_ST_ABORTED;
+        if (orphan) status_next = `OZP_ST_FAULT_WATCHDOG;
+        if (abort_hit && !late_reg) status_next = `OZP_ST_ABORTED;
         if (restart) job_next = JOB_RETRY;
         else if (drain_ok) job_next = JOB_END;
       end
@@ -172,6 +188,7 @@ module ozp_fault_ctx (
       end_reg           <= 1'b0;
       retry_reg         <= 1'b0;
       second_reg        <= 1'b0;
+      late_reg          <= 1'b0;
     end else begin
       job_reg       <= job_next;
       status_reg    <= status_next;
@@ -183,6 +200,12 @@ module ozp_fault_ctx (
         second_reg <= 1'b0;
       end else if ((job_reg == JOB_STOP) && restart) begin
         second_reg <= 1'b1;
+      end
+
+      if (release_ctx || (job_reg == JOB_IDLE)) begin
+        late_reg <= 1'b0;
+      end else if (late_hit) begin
+        late_reg <= 1'b1;
       end
 
       // An abort before the sequencer has started the job is held until wd_start.
@@ -241,15 +264,19 @@ module ozp_fault_ctx (
   end
 
   // EVENTS
+  // A failed attempt counts once, in the counter of the detection that gives
+  // its status. Detections while the context is stopped are not counted.
+  // Double-bit errors are counted per read elsewhere.
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_reg <= 6'd0;
     end else begin
-      ev_reg[0] <= listening && det_residue;
-      ev_reg[1] <= listening && det_range;
-      ev_reg[2] <= listening && det_verify;
-      ev_reg[3] <= running && expired_reg;
-      ev_reg[4] <= running && fault_hit && !abort_hit;
+      ev_reg[0] <= running && !det_ecc && !det_range && det_residue;
+      ev_reg[1] <= running && !det_ecc && det_range;
+      ev_reg[2] <= running && !det_ecc && !det_range && !det_residue && det_verify;
+      ev_reg[3] <= (running && !det_ecc && !det_range && !det_residue && !det_verify && expired_reg) ||
+          orphan;
+      ev_reg[4] <= (running && fault_hit && !abort_hit) || late_hit || orphan;
       ev_reg[5] <= retry_reg;
     end
   end

@@ -32,6 +32,8 @@ module ozp_fault_mgr (
     input  wire [            `OZP_NUM_CTX-1:0] dma_burst,
     input  wire [            `OZP_NUM_CTX-1:0] dma_ctx_busy,
     input  wire [            `OZP_NUM_CTX-1:0] st_released,
+    input  wire [            `OZP_NUM_CTX-1:0] st_res_err,
+    input  wire [            `OZP_NUM_CTX-1:0] st_stage_ded,
     // stop, drain and end
     output wire [            `OZP_NUM_CTX-1:0] fm_stop,
     output wire [            `OZP_NUM_CTX-1:0] ctx_drop,
@@ -73,7 +75,8 @@ module ozp_fault_mgr (
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
       det_range[c]   = alu_det_valid && alu_det_range && (alu_det_ctx == c[CW-1:0]);
-      det_residue[c] = alu_det_valid && !alu_det_range && (alu_det_ctx == c[CW-1:0]);
+      det_residue[c] = (alu_det_valid && !alu_det_range && (alu_det_ctx == c[CW-1:0])) ||
+          st_res_err[c];
       for (s = 0; s < NS; s = s + 1) begin
         if (arr_det_valid[s] && (arr_slot_ctx[s*CW+:CW] == c[CW-1:0])) begin
           if (arr_det_code[s*2+:2] == `OZP_DET_RANGE) begin
@@ -106,7 +109,8 @@ module ozp_fault_mgr (
           .wd_count_en(wd_count_en[g]),
           .dma_burst  (dma_burst[g]),
           .abort_job  (ctx_abort[g]),
-          .det_ecc    (ded_ctx[g]),
+          .det_ecc    (ded_ctx[g] || st_stage_ded[g]),
+          .det_stage  (st_stage_ded[g]),
           .det_range  (det_range[g]),
           .det_residue(det_residue[g]),
           .det_verify (det_verify[g]),
@@ -157,7 +161,7 @@ module ozp_fault_mgr (
     if (!rst_n) begin
       ev_ecc_unc_reg <= 3'd0;
     end else begin
-      ev_ecc_unc_reg <= count4(ded_ctx);
+      ev_ecc_unc_reg <= count4(ded_ctx | st_stage_ded);
     end
   end
 

@@ -168,10 +168,13 @@ module ozp_pka #(
   wire [    `OZP_LEN_W-1:0] st_req_words;
   wire [   `OZP_AXI_AW-1:0] st_req_haddr;
   wire [               9:0] st_req_bytes;
+  wire [    `OZP_RES_W-1:0] st_req_res;
   wire                      st_rsp_valid;
   wire [    `OZP_CTX_W-1:0] st_rsp_ctx;
   wire [               1:0] st_rsp_status;
   wire [            NC-1:0] st_released;
+  wire [            NC-1:0] st_res_err;
+  wire [            NC-1:0] st_stage_ded;
   wire [            NC-1:0] dma_ctx_busy;
   wire [            NC-1:0] dma_burst;
   wire [            NC-1:0] ctx_drop;
@@ -192,6 +195,7 @@ module ozp_pka #(
   wire [     `OZP_AF_W-1:0] alu_rsp_flags;
   wire                      alu_rsp_det;
   wire                      alu_rsp_det_range;
+  wire [    `OZP_RES_W-1:0] alu_rsp_res;
 
   // MONTGOMERY ARRAY
   wire [            NS-1:0] arr_cmd_valid;
@@ -413,10 +417,13 @@ module ozp_pka #(
       .st_req_words  (st_req_words),
       .st_req_haddr  (st_req_haddr),
       .st_req_bytes  (st_req_bytes),
+      .st_req_res    (st_req_res),
       .st_rsp_valid  (st_rsp_valid),
       .st_rsp_ctx    (st_rsp_ctx),
       .st_rsp_status (st_rsp_status),
       .st_released   (st_released),
+      .st_res_err    (st_res_err),
+      .st_stage_ded  (st_stage_ded),
       .ctx_busy      (dma_ctx_busy),
       .ctx_burst     (dma_burst),
       .ctx_drop      (ctx_drop),
@@ -494,6 +501,7 @@ module ozp_pka #(
       .rsp_flags    (alu_rsp_flags),
       .rsp_det      (alu_rsp_det),
       .rsp_det_range(alu_rsp_det_range),
+      .rsp_res      (alu_rsp_res),
       .sreq_valid   (sp_req_valid[`OZP_SP_ALU]),
       .sreq_ready   (sp_req_ready[`OZP_SP_ALU]),
       .sreq_write   (sp_req_write[`OZP_SP_ALU]),
@@ -534,6 +542,7 @@ module ozp_pka #(
       .st_req_words  (st_req_words),
       .st_req_haddr  (st_req_haddr),
       .st_req_bytes  (st_req_bytes),
+      .st_req_res    (st_req_res),
       .st_rsp_valid  (st_rsp_valid),
       .st_rsp_ctx    (st_rsp_ctx),
       .st_rsp_status (st_rsp_status),
@@ -551,6 +560,7 @@ module ozp_pka #(
       .alu_rsp_valid (alu_rsp_valid),
       .alu_rsp_ctx   (alu_rsp_ctx),
       .alu_rsp_flags (alu_rsp_flags),
+      .alu_rsp_res   (alu_rsp_res),
       .arr_cmd_valid (arr_cmd_valid),
       .arr_cmd_ready (arr_cmd_ready),
       .arr_cmd_data  (arr_cmd_data),
@@ -608,6 +618,8 @@ module ozp_pka #(
       .dma_burst     (dma_burst),
       .dma_ctx_busy  (dma_ctx_busy),
       .st_released   (st_released),
+      .st_res_err    (st_res_err),
+      .st_stage_ded  (st_stage_ded),
       .fm_stop       (fm_stop),
       .ctx_drop      (ctx_drop),
       .seq_drained   (seq_drained),

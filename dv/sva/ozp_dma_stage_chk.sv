@@ -5,7 +5,8 @@ module ozp_dma_stage_chk #(
     input logic        clk,
     input logic        rst_n,
     input logic        clear,
-    input logic [63:0] word_reg[0:DEPTH-1]
+    input logic [63:0] word_reg[0:DEPTH-1],
+    input logic [ 7:0] code_reg[0:DEPTH-1]
 );
 
   logic any_word;
@@ -13,7 +14,7 @@ module ozp_dma_stage_chk #(
   always_comb begin
     any_word = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      any_word = any_word | (word_reg[i] != 64'd0);
+      any_word = any_word | (word_reg[i] != 64'd0) | (code_reg[i] != 8'd0);
     end
   end
 
@@ -29,5 +30,6 @@ bind ozp_dma_stage ozp_dma_stage_chk #(
     .clk     (clk),
     .rst_n   (rst_n),
     .clear   (clear),
-    .word_reg(word_reg)
+    .word_reg(word_reg),
+    .code_reg(code_reg)
 );

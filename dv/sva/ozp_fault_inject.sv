@@ -60,10 +60,22 @@ module ozp_fault_inject #(
   //         high word gives the word address, plus 256 for u_result_low.
   //  30     u_aux_alu.sa_r1_reg                                64   ALU first adder result, polled
   //         with sa_valid_reg in bit 0, op_reg in bits 8 to 15 and ctx_reg in bits 16 to 23
-  localparam NUM_POINT = 31;
+  //  40     u_dma.u_wr.rd_addr_reg                             14   staging read address
+  //  41     u_dma.u_wr.u_stage.word_reg[i]                     64   staged word, i = 0 to 7 from
+  //         the mask's high word
+  //  42     u_exp_seq.u_st_chan.out_data_reg                   -    store request, the mask is
+  //         applied to its source address field
+  //         40 and 41 are polled with the DMA store state in bits 0 to 2 of the low
+  //         word, its context in bits 8 to 9, the staging fill index in bits 16 to
+  //         23 and the reads left in bits 24 to 31. 42 is polled with the channel's
+  //         valid in bit 0 and its context in bits 8 to 15.
+  localparam NUM_POINT = 43;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
   localparam ALU_SUM = 30;
+  localparam STAGE_ADDR = 40;
+  localparam STAGE_WORD = 41;
+  localparam STORE_REQ = 42;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -241,6 +253,16 @@ module ozp_fault_inject #(
         29: begin
           value_lo = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_read);
           value_hi = longint'(ozp_pka.u_mont_array.g_slot[1].u_slot.wr_idx_reg);
+        end
+        STAGE_ADDR, STAGE_WORD: begin
+          value_lo[0+:3] = ozp_pka.u_dma.u_wr.state_reg;
+          value_lo[8+:2] = ozp_pka.u_dma.u_wr.ctx_reg;
+          value_lo[16+:8] = 8'(ozp_pka.u_dma.u_wr.fill_index_reg);
+          value_lo[24+:8] = 8'(ozp_pka.u_dma.u_wr.rd_left_reg);
+        end
+        STORE_REQ: begin
+          value_lo[0] = ozp_pka.u_exp_seq.u_st_chan.out_valid_reg;
+          value_lo[8+:8] = 8'(ozp_pka.u_exp_seq.u_st_chan.out_id_reg);
         end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
@@ -427,6 +449,17 @@ module ozp_fault_inject #(
           force ozp_pka.u_aux_alu.sa_r1_reg = ozp_pka.u_aux_alu.sa_r1_reg ^ mask_lo;
           release ozp_pka.u_aux_alu.sa_r1_reg;
         end
+        if (point == STAGE_ADDR) begin
+          force ozp_pka.u_dma.u_wr.rd_addr_reg = ozp_pka.u_dma.u_wr.rd_addr_reg ^ mask_lo[`OZP_SADDR_W-1:0];
+          release ozp_pka.u_dma.u_wr.rd_addr_reg;
+        end
+        if (point == STAGE_WORD) stage_flip(int'(mask_hi), mask_lo);
+        if (point == STORE_REQ) begin
+          force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
+              ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg)'(mask_lo[`OZP_SADDR_W-1:0]) <<
+               ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg) - `OZP_SADDR_W));
+          release ozp_pka.u_exp_seq.u_st_chan.out_data_reg;
+        end
         if (point == RESULT_BUFFER || point == RESULT_BUFFER + 1) begin
           buffer_flip(point - RESULT_BUFFER, int'(mask_hi), mask_lo);
         end
@@ -473,6 +506,46 @@ module ozp_fault_inject #(
       end
     end
   end
+
+  // STAGED WORD FLIPS
+  // Only the first eight entries can be named, which covers the head of the
+  // buffer at every point of a store.
+  task automatic stage_flip(input int index, input longint bits);
+    case (index)
+      0: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[0] = ozp_pka.u_dma.u_wr.u_stage.word_reg[0] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[0];
+      end
+      1: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[1] = ozp_pka.u_dma.u_wr.u_stage.word_reg[1] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[1];
+      end
+      2: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[2] = ozp_pka.u_dma.u_wr.u_stage.word_reg[2] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[2];
+      end
+      3: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[3] = ozp_pka.u_dma.u_wr.u_stage.word_reg[3] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[3];
+      end
+      4: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[4] = ozp_pka.u_dma.u_wr.u_stage.word_reg[4] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[4];
+      end
+      5: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[5] = ozp_pka.u_dma.u_wr.u_stage.word_reg[5] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[5];
+      end
+      6: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[6] = ozp_pka.u_dma.u_wr.u_stage.word_reg[6] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[6];
+      end
+      default: begin
+        force ozp_pka.u_dma.u_wr.u_stage.word_reg[7] = ozp_pka.u_dma.u_wr.u_stage.word_reg[7] ^ bits;
+        release ozp_pka.u_dma.u_wr.u_stage.word_reg[7];
+      end
+    endcase
+  endtask
 
   // RESULT BUFFER DEPOSITS
   // Word w of a buffer sits in macro row w / 128. A macro has no port to

@@ -14,7 +14,9 @@ module ozp_fault_mgr_sva (
     input logic [3:0] ctx_drop,
     input logic [3:0] fm_end,
     input logic [3:0] rel_grant,
-    input logic [3:0] st_released
+    input logic [3:0] st_released,
+    input logic [3:0] st_stage_ded,
+    input logic [3:0] fm_retry
 );
 
   default clocking cb @(posedge clk);
@@ -47,6 +49,24 @@ module ozp_fault_mgr_sva (
     a_grant_pulse: assert property (rel_grant[c] |=> !rel_grant[c]);
     a_scrub_not_clean: assert property (scrub_req[c] |-> !ctx_clean[c]);
     a_released_not_stopped: assert property (st_released[c] |=> !fm_stop[c]);
+
+    // Result write begun and the context not yet released
+    logic out_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_reg <= 1'b0;
+      end else if (ctx_release && (ctx_release_id == c)) begin
+        out_reg <= 1'b0;
+      end else if (st_released[c]) begin
+        out_reg <= 1'b1;
+      end
+    end
+
+    // After release only an uncorrectable staged word stops the context, and
+    // nothing restarts it
+    a_stop_after_release: assert property (out_reg && $rose(fm_stop[c]) |-> $past(st_stage_ded[c]));
+    a_no_retry_after_release: assert property (out_reg |-> !fm_retry[c]);
   end
 
 endmodule

@@ -1904,6 +1904,112 @@ unsigned test_after_release(const Case& c) {
   return finish_idle(c, bench, ran);
 }
 
+// RELEASE PATH
+
+// One flip on the result's way out in the target's first attempt: the
+// staging read address (point 40), a staged word (41, `word` 0 to 7 from the
+// buffer's head) or the source address of the store request (42). `when`
+// picks the DMA store step (fill, once word `word` is filled for 41; ready;
+// send) or, for 42, the cycle the request is offered. With expect=retried the
+// job completes OK with RETRIED and the model's result and the failed attempt
+// counts once in `counter`. With expect=clean it completes OK without RETRIED
+// and nothing is counted. With expect=late the job completes FAULT_ECC without
+// RETRIED, every result byte written is the model's, at least one is left
+// unwritten, and CNT_ECC_UNC counts the word.
+unsigned test_release_flip(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  FlipJobs jobs = setup_flip_case(c, bench);
+  const int id = jobs.target;
+  const int point = int(c.get("point", 40));
+  const std::string when = c.text("when", point == 42 ? "valid" : "fill");
+  const std::string expect = c.text("expect", "retried");
+  const uint64_t mask = uint64_t(c.get("mask", 1)) << unsigned(c.get("shift", 0));
+  const unsigned word = unsigned(c.get("word", 0));
+  const std::string counter_name =
+      c.text("counter", expect == "late" ? "ecc" : expect == "clean" ? "none" : "residue");
+  if (expect != "retried" && expect != "clean" && expect != "late") {
+    bench.fail("unknown expect=" + expect);
+    return finish(bench, false);
+  }
+  if (expect == "retried") {
+    bench.jobs()[id].expected_flags = 1;
+    bench.expect_fault(R_CNT_RETRY);
+  }
+  if (expect == "late") bench.jobs()[id].forced_status = ST_FAULT_ECC;
+  for (int other : jobs.others) bench.jobs()[other].flags_either = true;
+
+  int ctx = -1;
+  uint64_t handoff = 0, flip_cycle = 0;
+  bool flipped = false, store_over = false;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
+      ctx = e.arg0;
+      handoff = e.cycle;
+      // The burst that is under way when the word is found still writes the
+      // bytes before it.
+      if (expect == "late") bench.jobs()[id].expect.result_may_write = true;
+    }
+  };
+  // After the flip the point stays armed with an empty mask, to see the store end.
+  hub.arm = [&](unsigned, unsigned) { return ctx < 0 || store_over ? -1 : point; };
+  hub.poll = [&](int, uint64_t value, uint64_t, uint64_t& low, uint64_t& high) {
+    const unsigned state = unsigned(value & 7), dma_ctx = unsigned((value >> 8) & 3);
+    const unsigned filled = unsigned((value >> 16) & 0xff);
+    bool hit = false;
+    if (point == 42) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
+    else if (int(dma_ctx) != ctx) hit = false;
+    else if (when == "fill") hit = state == 1 && (point == 40 || filled > word);
+    else if (when == "ready") hit = state == 3;
+    else if (when == "send") hit = state == 4;
+    if (flipped) {
+      if (point != 42 && state == 0 && !store_over) {
+        store_over = true;
+        if (expect == "late") bench.jobs()[id].expect.result_may_write = false;
+      }
+      if (point == 42) store_over = true;
+      return;
+    }
+    if (!hit) return;
+    low = mask;
+    high = point == 41 ? word : 0;
+    flipped = true;
+    flip_cycle = bench.cycle();
+    printf("    flip of point %d (mask %s, word %u) at cycle %llu, %llu after the hand-off, DMA state %u\n", point,
+           hex(mask).c_str(), word, (unsigned long long)flip_cycle, (unsigned long long)(flip_cycle - handoff),
+           state);
+  };
+
+  Counters before = read_counters(bench);
+  bool ran = run_target(bench, id) && run_all(bench);
+  const Job& job = bench.jobs()[id];
+  report_job(job);
+  for (int other : jobs.others) report_job(bench.jobs()[other]);
+  if (!flipped) {
+    bench.fail("the flip was never made");
+    return finish(bench, false);
+  }
+  if (expect == "late") {
+    const uint64_t addr = job.desc.ptr(D_PTR_RESULT), length = 8ull * job.desc.n_words();
+    std::vector<uint8_t> seen = bench.mem().read_bytes(addr, length);
+    unsigned written = 0;
+    for (size_t i = 0; i < length; i++) {
+      if (job.result_seen.size() == length && job.result_seen[i]) {
+        written++;
+        if (seen[i] != job.expect.result[i]) bench.fail("result byte " + std::to_string(i) + " is not the model's");
+      } else if (seen[i] != kResultFill) {
+        bench.fail("result byte " + std::to_string(i) + " changed without a write");
+      }
+    }
+    printf("    %u of %llu result bytes written\n", written, (unsigned long long)length);
+    if (!job.result_started) bench.fail("no result AW, so the flip was not after release");
+    if (written == length) bench.fail("every result byte was written after an uncorrectable staged word");
+    check_attempt_counts(bench, before, counter_name);
+    return finish_idle(c, bench, ran);
+  }
+  return finish_aimed(c, bench, id, before, counter_name, ran);
+}
+
 }  // namespace
 
 void register_fault_tests() {
@@ -1917,4 +2023,5 @@ void register_fault_tests() {
   test_registry()["fault_flip"] = test_flip;
   test_registry()["fault_store_phase"] = test_store_phase;
   test_registry()["fault_after_release"] = test_after_release;
+  test_registry()["fault_release_flip"] = test_release_flip;
 }
