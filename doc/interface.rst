@@ -645,8 +645,12 @@ byte written. Once the first result AW is out, the burst always finishes:
   WSTRB zero on that beat and on every later beat of the result. The job
   completes with FAULT_ECC and is not retried. The bytes written before it are
   bytes of the correct result.
-* Any other detection, abort or ring reset in the cycle of the first result AW
-  or later is not acted on. The job completes with its own status.
+* Any other detection, abort or ring reset from the release point on is not
+  acted on and not counted. The job completes with its own status.
+
+The release point is the cycle in which the DMA commits the first result AW,
+which is the cycle before that AW's AWVALID rises. A detection one cycle
+earlier still stops the context in time, and no byte of the result is written.
 
 When a context is stopped after a detection and an abort or ring reset for its
 ring arrives before the job has ended, the job ends with ABORTED (or with no
@@ -659,13 +663,21 @@ resolved in favour of the detection. The retry then loads every operand again,
 and BUS_ERROR is reported if the read fails again.
 
 Each failed attempt adds one count, to the counter of the detection that gives
-its status. When several detections of one context arrive in the same cycle,
-the status and the count follow this order: double-bit error, range, residue
-and row count, verification, watchdog. Detections while the context is stopped,
-and detections after release other than a staged double-bit error, are not
-counted, and the watchdog does not count while the context is stopped.
-CNT_ECC_UNC is the exception, since it counts every store read and staged word
+its status, and sets INT_STATUS.FAULT. When several detections of one context
+arrive in the same cycle, the status and the count follow this order:
+double-bit error, range, residue, verification, watchdog. A detection that
+arrives in the same cycle as an abort or ring reset is counted and sets FAULT,
+and the job still ends as aborted. Detections while the context is stopped
+(after an earlier detection, an abort or a ring reset), and detections after
+release other than a staged double-bit error, are not counted and do not set
+FAULT. The watchdog does not count while the context is stopped. CNT_ECC_UNC is
+the exception to all of this, since it counts every store read and staged word
 with a double-bit error.
+
+The residue class includes every row and beat check of the array: the row count
+of a product, the beat counts at the wrap FIFO's entry and at element 0, and the
+wrap FIFO's consistency check. They count in CNT_RESIDUE and end a second
+attempt with FAULT_RESIDUE.
 
 Completion record
 =================

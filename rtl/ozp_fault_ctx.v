@@ -265,7 +265,8 @@ module ozp_fault_ctx (
 
   // EVENTS
   // A failed attempt counts once, in the counter of the detection that gives
-  // its status. Detections while the context is stopped are not counted.
+  // its status, and every counted detection sets FAULT, also one that meets
+  // an abort. Detections while the context is stopped are not counted.
   // Double-bit errors are counted per read elsewhere.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -276,7 +277,7 @@ module ozp_fault_ctx (
       ev_reg[2] <= running && !det_ecc && !det_range && !det_residue && det_verify;
       ev_reg[3] <= (running && !det_ecc && !det_range && !det_residue && !det_verify && expired_reg) ||
           orphan;
-      ev_reg[4] <= (running && fault_hit && !abort_hit) || late_hit || orphan;
+      ev_reg[4] <= (running && fault_hit) || late_hit || orphan;
       ev_reg[5] <= retry_reg;
     end
   end

@@ -69,13 +69,16 @@ module ozp_fault_inject #(
   //         word, its context in bits 8 to 9, the staging fill index in bits 16 to
   //         23 and the reads left in bits 24 to 31. 42 is polled with the channel's
   //         valid in bit 0 and its context in bits 8 to 15.
-  localparam NUM_POINT = 43;
+  //  43     u_fault_mgr.g_ctx[i].u_ctx.job_reg                 3    job state of context i, from
+  //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
+  localparam NUM_POINT = 44;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
   localparam ALU_SUM = 30;
   localparam STAGE_ADDR = 40;
   localparam STAGE_WORD = 41;
   localparam STORE_REQ = 42;
+  localparam JOB_STATE = 43;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -263,6 +266,12 @@ module ozp_fault_inject #(
         STORE_REQ: begin
           value_lo[0] = ozp_pka.u_exp_seq.u_st_chan.out_valid_reg;
           value_lo[8+:8] = 8'(ozp_pka.u_exp_seq.u_st_chan.out_id_reg);
+        end
+        JOB_STATE: begin
+          value_lo[0+:3]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg;
+          value_lo[8+:3]  = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg;
+          value_lo[16+:3] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg;
+          value_lo[24+:3] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
         end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
@@ -454,6 +463,7 @@ module ozp_fault_inject #(
           release ozp_pka.u_dma.u_wr.rd_addr_reg;
         end
         if (point == STAGE_WORD) stage_flip(int'(mask_hi), mask_lo);
+        if (point == JOB_STATE) job_flip(int'(mask_hi), mask_lo[2:0]);
         if (point == STORE_REQ) begin
           force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
               ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg)'(mask_lo[`OZP_SADDR_W-1:0]) <<
@@ -543,6 +553,28 @@ module ozp_fault_inject #(
       default: begin
         force ozp_pka.u_dma.u_wr.u_stage.word_reg[7] = ozp_pka.u_dma.u_wr.u_stage.word_reg[7] ^ bits;
         release ozp_pka.u_dma.u_wr.u_stage.word_reg[7];
+      end
+    endcase
+  endtask
+
+  // JOB STATE FLIPS
+  task automatic job_flip(input int ctx_index, input logic [2:0] bits);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg;
+      end
+      1: begin
+        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg;
+      end
+      2: begin
+        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg;
+      end
+      default: begin
+        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
       end
     endcase
   endtask

@@ -1910,7 +1910,9 @@ unsigned test_after_release(const Case& c) {
 // staging read address (point 40), a staged word (41, `word` 0 to 7 from the
 // buffer's head) or the source address of the store request (42). `when`
 // picks the DMA store step (fill, once word `word` is filled for 41; ready;
-// send) or, for 42, the cycle the request is offered. With expect=retried the
+// send) or, for 42, the cycle the request is offered. Point 43 flips the
+// target context's job state in the fault manager `delay` cycles after the
+// hand-off, while the job runs. With expect=retried the
 // job completes OK with RETRIED and the model's result and the failed attempt
 // counts once in `counter`. With expect=clean it completes OK without RETRIED
 // and nothing is counted. With expect=late the job completes FAULT_ECC without
@@ -1926,6 +1928,7 @@ unsigned test_release_flip(const Case& c) {
   const std::string expect = c.text("expect", "retried");
   const uint64_t mask = uint64_t(c.get("mask", 1)) << unsigned(c.get("shift", 0));
   const unsigned word = unsigned(c.get("word", 0));
+  const uint64_t delay = uint64_t(c.get("delay", 2000));
   const std::string counter_name =
       c.text("counter", expect == "late" ? "ecc" : expect == "clean" ? "none" : "residue");
   if (expect != "retried" && expect != "clean" && expect != "late") {
@@ -1957,7 +1960,8 @@ unsigned test_release_flip(const Case& c) {
     const unsigned state = unsigned(value & 7), dma_ctx = unsigned((value >> 8) & 3);
     const unsigned filled = unsigned((value >> 16) & 0xff);
     bool hit = false;
-    if (point == 42) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
+    if (point == 43) hit = ((value >> (8 * ctx)) & 7) == 1 && bench.cycle() >= handoff + delay;
+    else if (point == 42) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
     else if (int(dma_ctx) != ctx) hit = false;
     else if (when == "fill") hit = state == 1 && (point == 40 || filled > word);
     else if (when == "ready") hit = state == 3;
@@ -1967,12 +1971,12 @@ unsigned test_release_flip(const Case& c) {
         store_over = true;
         if (expect == "late") bench.jobs()[id].expect.result_may_write = false;
       }
-      if (point == 42) store_over = true;
+      if (point >= 42) store_over = true;
       return;
     }
     if (!hit) return;
     low = mask;
-    high = point == 41 ? word : 0;
+    high = point == 41 ? word : point == 43 ? uint64_t(ctx) : 0;
     flipped = true;
     flip_cycle = bench.cycle();
     printf("    flip of point %d (mask %s, word %u) at cycle %llu, %llu after the hand-off, DMA state %u\n", point,
