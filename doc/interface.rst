@@ -162,17 +162,17 @@ Global registers
      - CNT_ECC_UNC
      - RO
      - 0
-     - Store reads that returned a double-bit error
+     - Store reads and staged result words with a double-bit error
    * - 0x038
      - CNT_RESIDUE
      - RO
      - 0
-     - Residue and row-count check failures, of the array and of the auxiliary ALU's results
+     - Failed attempts ended by a residue, row or beat check of the array, the auxiliary ALU's results or the released result
    * - 0x03C
      - CNT_RANGE
      - RO
      - 0
-     - Range check failures (Montgomery results and folded values at or above 2N)
+     - Failed attempts ended by a range check (Montgomery results and folded values at or above 2N)
    * - 0x040
      - CNT_VERIFY
      - RO
@@ -182,7 +182,7 @@ Global registers
      - CNT_WDOG
      - RO
      - 0
-     - Watchdog expiries
+     - Failed attempts ended by a watchdog expiry
    * - 0x048
      - CNT_RETRY
      - RO
@@ -192,9 +192,10 @@ Global registers
 The fault counters saturate at 0xFFFFFFFF. The two 64-bit counters count every
 cycle out of reset.
 
-INT_STATUS.FAULT is set by every fault detection in a job (residue, row count,
-range, verification, double-bit store error and watchdog expiry) and by no
-corrected single-bit error.
+INT_STATUS.FAULT is set by every counted fault detection of a job (residue, row
+count, range, verification, double-bit store or staging error and watchdog
+expiry, as Detection and recovery defines them) and by no corrected single-bit
+error.
 
 ``irq`` is high when any INT_STATUS bit is set whose enable is set. The COMP and
 ERR bits of ring *r* are enabled by that ring's ``CTRL.IE``, and FAULT by
@@ -604,7 +605,7 @@ Status codes
      - CRT verification failed in both attempts
    * - 11
      - FAULT_ECC
-     - Uncorrectable operand-store error in both attempts
+     - Uncorrectable store or staging error in both attempts, or an uncorrectable staged word after release
    * - 12
      - FAULT_WATCHDOG
      - Watchdog expired in both attempts
@@ -627,8 +628,9 @@ again when any load of the attempt had not answered when the context was
 stopped. The completion then carries RETRIED. A second failed attempt completes
 with the status of its first detection and writes no result.
 
-The first result AW is the release point. Before it, the result is checked on
-its way out of the store:
+The release point is the cycle in which the DMA commits the first result AW,
+which is the cycle before that AW's AWVALID rises. Before it, the result is
+checked on its way out of the store:
 
 * Every word read into the DMA's staging buffer is summed mod 2^16 − 1 after
   SECDED correction and compared with the residue that the auxiliary ALU
@@ -638,19 +640,18 @@ its way out of the store:
   formed. A single-bit error is corrected and not counted. A double-bit error
   is a double-bit detection.
 
-Either detection before the first result AW fails the attempt with no result
-byte written. Once the first result AW is out, the burst always finishes:
+Either detection before the release point fails the attempt with no result
+byte written. From the release point on, the burst always finishes:
 
-* A double-bit error in a staged word found after the first result AW gives
+* A double-bit error in a staged word found after the release point gives
   WSTRB zero on that beat and on every later beat of the result. The job
   completes with FAULT_ECC and is not retried. The bytes written before it are
   bytes of the correct result.
 * Any other detection, abort or ring reset from the release point on is not
   acted on and not counted. The job completes with its own status.
 
-The release point is the cycle in which the DMA commits the first result AW,
-which is the cycle before that AW's AWVALID rises. A detection one cycle
-earlier still stops the context in time, and no byte of the result is written.
+A detection one cycle before the release point still stops the context in
+time, and no byte of the result is written.
 
 When a context is stopped after a detection and an abort or ring reset for its
 ring arrives before the job has ended, the job ends with ABORTED (or with no
