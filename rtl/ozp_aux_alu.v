@@ -21,7 +21,7 @@ module ozp_aux_alu (
     output wire [     `OZP_AF_W-1:0] rsp_flags,
     output wire                      rsp_det,
     output wire                      rsp_det_range,  // the detection is the FOLD range check
-    output wire [      `OZP_RES_W-1:0] rsp_res,  // checked residue of the written result
+    output wire [    `OZP_RES_W-1:0] rsp_res,        // checked residue of the written result
     // store port
     output wire                      sreq_valid,
     input  wire                      sreq_ready,

@@ -20,8 +20,8 @@ module ozp_dma_stage #(
   localparam WW = `OZP_WORD_W;
   localparam EW = `OZP_ECC_W;
 
-  reg  [WW-1:0] word_reg[0:DEPTH-1];
-  reg  [EW-1:0] code_reg[0:DEPTH-1];  // Hsiao check bits of word_reg
+  reg  [WW-1:0] word_reg  [0:DEPTH-1];
+  reg  [EW-1:0] code_reg  [0:DEPTH-1];  // Hsiao check bits of word_reg
   wire [EW-1:0] fill_code;
 
   // ENCODE

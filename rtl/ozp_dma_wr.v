@@ -36,7 +36,7 @@ module ozp_dma_wr (
     input  wire [  `OZP_LEN_W-1:0] st_req_words,
     input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     input  wire [             9:0] st_req_bytes,
-    input  wire [   `OZP_RES_W-1:0] st_req_res,
+    input  wire [  `OZP_RES_W-1:0] st_req_res,
     output wire                    st_rsp_valid,
     output wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     output wire [             1:0] st_rsp_status,
@@ -376,8 +376,8 @@ module ozp_dma_wr (
   // GROUP LOADS
   // The first load takes the top group before any beat. With a prime the
   // second load moves it into the carry, as every load during the burst does.
-  assign group_load = ((state_reg == S_CHECK) && (!check_step_reg || prime_reg)) || w_store;
-  assign carry_load = ((state_reg == S_CHECK) && check_step_reg && prime_reg) || w_store;
+  assign group_load   = ((state_reg == S_CHECK) && (!check_step_reg || prime_reg)) || w_store;
+  assign carry_load   = ((state_reg == S_CHECK) && check_step_reg && prime_reg) || w_store;
   assign group_poison = group_bad_reg || poison_reg;
 
   always @(posedge clk) begin

@@ -155,7 +155,7 @@ module ozp_exp_seq (
       wire [    `OZP_LEN_W-1:0] st_words;
       wire [   `OZP_AXI_AW-1:0] st_haddr;
       wire [               9:0] st_bytes;
-      wire [      `OZP_RES_W-1:0] st_res;
+      wire [    `OZP_RES_W-1:0] st_res;
       wire [ `OZP_ALU_OP_W-1:0] alu_op;
       wire [    `OZP_LEN_W-1:0] alu_len;
       wire [`OZP_ALU_ARG_W-1:0] alu_arg;

@@ -22,7 +22,7 @@ module ozp_fault_ctx (
     input  wire        det_range,
     input  wire        det_residue,
     input  wire        det_verify,
-    input  wire        det_stage,  // uncorrectable staged result word
+    input  wire        det_stage,    // uncorrectable staged result word
     // drain and release
     input  wire        st_released,
     input  wire        seq_drained,

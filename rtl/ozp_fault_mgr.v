@@ -74,7 +74,7 @@ module ozp_fault_mgr (
   // DETECTION DECODE
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
-      det_range[c]   = alu_det_valid && alu_det_range && (alu_det_ctx == c[CW-1:0]);
+      det_range[c] = alu_det_valid && alu_det_range && (alu_det_ctx == c[CW-1:0]);
       det_residue[c] = (alu_det_valid && !alu_det_range && (alu_det_ctx == c[CW-1:0])) ||
           st_res_err[c];
       for (s = 0; s < NS; s = s + 1) begin
