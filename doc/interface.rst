@@ -623,10 +623,11 @@ Detection and recovery
 An attempt of a job fails on a residue or row-count mismatch, a range
 violation, a CRT verification mismatch, a double-bit error in the operand store
 or the result staging buffer, or a watchdog expiry. The first failed attempt is
-restarted once, from the operands in the store, or with every operand loaded
-again when any load of the attempt had not answered when the context was
-stopped. The completion then carries RETRIED. A second failed attempt completes
-with the status of its first detection and writes no result.
+restarted once, and the completion then carries RETRIED. The restart uses the
+operands in the store only when every load of the attempt had answered before
+the context was stopped, and otherwise loads every operand again. A second
+failed attempt completes with the status of its first detection and writes no
+result.
 
 The release point is the cycle in which the DMA commits the first result AW,
 which is the cycle before that AW's AWVALID rises. Before it, the result is
