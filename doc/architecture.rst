@@ -176,8 +176,9 @@ Operand load and result store (sequencer to DMA)
   DECERR. The DMA accepts further loads while earlier ones are in flight and
   answers them in order.
 * ``st_req`` {ctx, src, words, haddr, bytes, res}: read ``words`` store words
-  from ``src`` into the staging buffer. ``res`` is the residue mod 2^16 − 1 of
-  the value as its producer checked it. If any read has ``srsp_ded`` the store
+  from ``src`` into the staging buffer. ``res`` is a valid bit and the residue
+  mod 2^16 − 1 of the value as its producer checked it. A request without the
+  valid bit fails the residue check. If any read has ``srsp_ded`` the store
   ends with status ECC and nothing is written. If the residue of the words read
   differs from ``res``, the store ends with DROP, nothing is written and
   ``st_res_err[c]`` pulses. If a staged word cannot be corrected before the
@@ -1294,9 +1295,12 @@ Result release
 
 The job's result is written by the auxiliary ALU (FINSUB for MODEXP, MULTIEXP,
 MODMUL and FOLD jobs, the final MODADD for CRT). The sequencer keeps the
-residue that the ALU's own check computed for that result and sends it with
-``st_req``. Nothing between that check and the memory can change the value
-unseen:
+residue that the ALU's own check computed for that result, with a valid bit,
+and sends both with ``st_req``. The valid bit is cleared at the start of every
+attempt and set only by that final write, so a release that was reached
+without it (a program step upset into the release step, for example) fails the
+check even when the words it reads are scrubbed zeros. Nothing between the
+ALU's check and the memory can change the value unseen:
 
 * The DMA sums the residue of every word that it reads from the store, after
   SECDED correction, and compares it with the sequencer's copy before the first

@@ -636,7 +636,8 @@ checked on its way out of the store:
 * Every word read into the DMA's staging buffer is summed mod 2^16 − 1 after
   SECDED correction and compared with the residue that the auxiliary ALU
   checked when it wrote the job's result (the final subtraction, or the last
-  modular addition of a CRT job). A mismatch is a residue detection.
+  modular addition of a CRT job). A mismatch, or a release in an attempt that
+  has not written its final result, is a residue detection.
 * Every staged word keeps its own SECDED code, which is decoded as the beats are
   formed. A single-bit error is corrected and not counted. A double-bit error
   is a double-bit detection.

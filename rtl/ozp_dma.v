@@ -81,7 +81,7 @@ module ozp_dma (
     input  wire [  `OZP_LEN_W-1:0] st_req_words,
     input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     input  wire [             9:0] st_req_bytes,
-    input  wire [  `OZP_RES_W-1:0] st_req_res,
+    input  wire [    `OZP_RES_W:0] st_req_res,
     output wire                    st_rsp_valid,
     output wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     output wire [             1:0] st_rsp_status,

@@ -36,7 +36,7 @@ module ozp_dma_wr (
     input  wire [  `OZP_LEN_W-1:0] st_req_words,
     input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     input  wire [             9:0] st_req_bytes,
-    input  wire [  `OZP_RES_W-1:0] st_req_res,
+    input  wire [    `OZP_RES_W:0] st_req_res,     // {valid, residue}
     output wire                    st_rsp_valid,
     output wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     output wire [             1:0] st_rsp_status,
@@ -425,6 +425,7 @@ module ozp_dma_wr (
   reg  [  RES_W-1:0] res_expected_reg;
   reg  [  RES_W-1:0] res_below_reg;  // expected minus one, for a folded sum past 2^16 - 1
   reg                res_zero_reg;  // expected is 0 or 2^16 - 1
+  reg                res_valid_reg;
   wire               fold_zero;
 
   always @(posedge clk) begin
@@ -452,16 +453,20 @@ module ozp_dma_wr (
       res_expected_reg <= {RES_W{1'b0}};
       res_below_reg    <= {RES_W{1'b0}};
       res_zero_reg     <= 1'b0;
+      res_valid_reg    <= 1'b0;
     end else if (st_fire) begin
-      res_expected_reg <= st_req_res;
-      res_below_reg    <= st_req_res - {{(RES_W - 1) {1'b0}}, 1'b1};
-      res_zero_reg     <= (&st_req_res) || (~|st_req_res);
+      res_expected_reg <= st_req_res[RES_W-1:0];
+      res_below_reg    <= st_req_res[RES_W-1:0] - {{(RES_W - 1) {1'b0}}, 1'b1};
+      res_zero_reg     <= (&st_req_res[RES_W-1:0]) || (~|st_req_res[RES_W-1:0]);
+      res_valid_reg    <= st_req_res[RES_W];
     end
   end
 
   assign fold_zero = (&res_fold_reg[RES_W-1:0]) || (~|res_fold_reg[RES_W-1:0]);
-  assign residue_ok = res_fold_reg[RES_W] ? (res_fold_reg[RES_W-1:0] == res_below_reg) :
-      ((res_fold_reg[RES_W-1:0] == res_expected_reg) || (fold_zero && res_zero_reg));
+  // A request whose residue was never made valid fails, whatever it reads.
+  assign residue_ok = res_valid_reg && (res_fold_reg[RES_W] ?
+      (res_fold_reg[RES_W-1:0] == res_below_reg) :
+      ((res_fold_reg[RES_W-1:0] == res_expected_reg) || (fold_zero && res_zero_reg)));
 
   // STORE END
   wire b_store_last;

@@ -39,7 +39,7 @@ module ozp_exp_ctx #(
     output wire [  `OZP_LEN_W-1:0] st_words,
     output wire [ `OZP_AXI_AW-1:0] st_haddr,
     output wire [             9:0] st_bytes,
-    output wire [  `OZP_RES_W-1:0] st_res,
+    output wire [    `OZP_RES_W:0] st_res,         // {valid, residue}
     input  wire                    st_taken,
     input  wire                    st_rsp,
     input  wire [             1:0] st_rsp_status,
@@ -204,7 +204,7 @@ module ozp_exp_ctx #(
   // outstanding work
   reg [3:0] ld_count_reg;
   reg loaded_reg;  // every operand of the job is in the store
-  reg [`OZP_RES_W-1:0] st_res_reg;  // residue of the result to release
+  reg [`OZP_RES_W:0] st_res_reg;  // valid and residue of the result to release
   reg retried_reg;
   reg ld_err_reg;
   reg [3:0] ld_index_reg;
@@ -1227,13 +1227,13 @@ module ozp_exp_ctx #(
   end
 
   // RESULT RESIDUE
-  // The last ALU result written to the store source is the released value,
-  // and the DMA checks the staged copy against its residue.
+  // Only the final result write of the attempt makes the residue valid, so a
+  // release that skips it fails the DMA's check.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      st_res_reg <= {`OZP_RES_W{1'b0}};
-    end else if (alu_rsp && (alu_dst == st_src)) begin
-      st_res_reg <= alu_rsp_res;
+    if (!rst_n || (state_reg == S_WDOG)) begin
+      st_res_reg <= {(`OZP_RES_W + 1) {1'b0}};
+    end else if (alu_rsp && (alu_dst == st_src) && (crt_reg || (state_reg == S_FINSUB))) begin
+      st_res_reg <= {1'b1, alu_rsp_res};
     end
   end
 

@@ -34,7 +34,7 @@ module ozp_exp_seq (
     output wire [  `OZP_LEN_W-1:0] st_req_words,
     output wire [ `OZP_AXI_AW-1:0] st_req_haddr,
     output wire [             9:0] st_req_bytes,
-    output wire [  `OZP_RES_W-1:0] st_req_res,
+    output wire [    `OZP_RES_W:0] st_req_res,
     input  wire                    st_rsp_valid,
     input  wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     input  wire [             1:0] st_rsp_status,
@@ -97,7 +97,7 @@ module ozp_exp_seq (
   localparam SA = `OZP_SADDR_W;
   localparam POS_W = 12;
   localparam LD_W = `OZP_AXI_AW + 10 + SA + `OZP_LEN_W;
-  localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10 + `OZP_RES_W;
+  localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10 + `OZP_RES_W + 1;
   localparam ALU_W = `OZP_ALU_OP_W + `OZP_LEN_W + `OZP_ALU_ARG_W + 4 * SA;
 
   // PER-CONTEXT BUSES
@@ -155,7 +155,7 @@ module ozp_exp_seq (
       wire [    `OZP_LEN_W-1:0] st_words;
       wire [   `OZP_AXI_AW-1:0] st_haddr;
       wire [               9:0] st_bytes;
-      wire [    `OZP_RES_W-1:0] st_res;
+      wire [      `OZP_RES_W:0] st_res;
       wire [ `OZP_ALU_OP_W-1:0] alu_op;
       wire [    `OZP_LEN_W-1:0] alu_len;
       wire [`OZP_ALU_ARG_W-1:0] alu_arg;

@@ -168,7 +168,7 @@ module ozp_pka #(
   wire [    `OZP_LEN_W-1:0] st_req_words;
   wire [   `OZP_AXI_AW-1:0] st_req_haddr;
   wire [               9:0] st_req_bytes;
-  wire [    `OZP_RES_W-1:0] st_req_res;
+  wire [      `OZP_RES_W:0] st_req_res;  // {valid, residue}
   wire                      st_rsp_valid;
   wire [    `OZP_CTX_W-1:0] st_rsp_ctx;
   wire [               1:0] st_rsp_status;

@@ -71,7 +71,9 @@ module ozp_fault_inject #(
   //         valid in bit 0 and its context in bits 8 to 15.
   //  43     u_fault_mgr.g_ctx[i].u_ctx.job_reg                 3    job state of context i, from
   //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
-  localparam NUM_POINT = 44;
+  //  44     u_exp_seq.g_ctx[i].u_ctx.state_reg                 5    program step of context i,
+  //         from the mask's high word, polled with context i's step in bits 8i to 8i + 4
+  localparam NUM_POINT = 45;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
   localparam ALU_SUM = 30;
@@ -79,6 +81,7 @@ module ozp_fault_inject #(
   localparam STAGE_WORD = 41;
   localparam STORE_REQ = 42;
   localparam JOB_STATE = 43;
+  localparam PROGRAM_STEP = 44;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -273,6 +276,12 @@ module ozp_fault_inject #(
           value_lo[16+:3] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg;
           value_lo[24+:3] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
         end
+        PROGRAM_STEP: begin
+          value_lo[0+:5]  = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.state_reg;
+          value_lo[8+:5]  = ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg;
+          value_lo[16+:5] = ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg;
+          value_lo[24+:5] = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg;
+        end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
           value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
@@ -464,6 +473,7 @@ module ozp_fault_inject #(
         end
         if (point == STAGE_WORD) stage_flip(int'(mask_hi), mask_lo);
         if (point == JOB_STATE) job_flip(int'(mask_hi), mask_lo[2:0]);
+        if (point == PROGRAM_STEP) step_flip(int'(mask_hi), mask_lo[4:0]);
         if (point == STORE_REQ) begin
           force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
               ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg)'(mask_lo[`OZP_SADDR_W-1:0]) <<
@@ -575,6 +585,28 @@ module ozp_fault_inject #(
       default: begin
         force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg ^ bits;
         release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
+      end
+    endcase
+  endtask
+
+  // PROGRAM STEP FLIPS
+  task automatic step_flip(input int ctx_index, input logic [4:0] bits);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_exp_seq.g_ctx[0].u_ctx.state_reg = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.state_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[0].u_ctx.state_reg;
+      end
+      1: begin
+        force ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg = ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg;
+      end
+      2: begin
+        force ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg = ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg;
+      end
+      default: begin
+        force ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg;
       end
     endcase
   endtask

@@ -1912,7 +1912,9 @@ unsigned test_after_release(const Case& c) {
 // picks the DMA store step (fill, once word `word` is filled for 41; ready;
 // send) or, for 42, the cycle the request is offered. Point 43 flips the
 // target context's job state in the fault manager `delay` cycles after the
-// hand-off, while the job runs. With expect=retried the
+// hand-off, while the job runs. Point 44 moves the target's program step from
+// `from` to `to` at the first cycle in step `from` after `delay`. With
+// expect=retried the
 // job completes OK with RETRIED and the model's result and the failed attempt
 // counts once in `counter`. With expect=clean it completes OK without RETRIED
 // and nothing is counted. With expect=late the job completes FAULT_ECC without
@@ -1960,7 +1962,9 @@ unsigned test_release_flip(const Case& c) {
     const unsigned state = unsigned(value & 7), dma_ctx = unsigned((value >> 8) & 3);
     const unsigned filled = unsigned((value >> 16) & 0xff);
     bool hit = false;
-    if (point == 43) hit = ((value >> (8 * ctx)) & 7) == 1 && bench.cycle() >= handoff + delay;
+    const uint64_t step_from = uint64_t(c.get("from", 11)), step_to = uint64_t(c.get("to", 14));
+    if (point == 44) hit = ((value >> (8 * ctx)) & 31) == step_from && bench.cycle() >= handoff + delay;
+    else if (point == 43) hit = ((value >> (8 * ctx)) & 7) == 1 && bench.cycle() >= handoff + delay;
     else if (point == 42) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
     else if (int(dma_ctx) != ctx) hit = false;
     else if (when == "fill") hit = state == 1 && (point == 40 || filled > word);
@@ -1975,8 +1979,8 @@ unsigned test_release_flip(const Case& c) {
       return;
     }
     if (!hit) return;
-    low = mask;
-    high = point == 41 ? word : point == 43 ? uint64_t(ctx) : 0;
+    low = point == 44 ? (step_from ^ step_to) : mask;
+    high = point == 41 ? word : point >= 43 ? uint64_t(ctx) : 0;
     flipped = true;
     flip_cycle = bench.cycle();
     printf("    flip of point %d (mask %s, word %u) at cycle %llu, %llu after the hand-off, DMA state %u\n", point,
