@@ -1299,8 +1299,8 @@ residue that the ALU's own check computed for that result, with a valid bit,
 and sends both with ``st_req``. The valid bit is cleared at the start of every
 attempt and set only by that final write, so a release that was reached
 without it (a program step upset into the release step, for example) fails the
-check even when the words it reads are scrubbed zeros. Nothing between the
-ALU's check and the memory can change the value unseen:
+check even when the words it reads are scrubbed zeros. Between the ALU's check
+and the memory the value is covered as follows:
 
 * The DMA sums the residue of every word that it reads from the store, after
   SECDED correction, and compares it with the sequencer's copy before the first
@@ -1320,6 +1320,6 @@ ALU's check and the memory can change the value unseen:
   and the W register) carry no code. A flip there is not detected.
 
 The check and the first group load take the two cycles after the last store
-read, and the prime load of an unaligned result shares them. The release starts
-one cycle later than before for a result that needs a prime and two cycles
-later for one that does not.
+read, and the prime load of an unaligned result shares them. This adds one
+cycle to the release of a result that needs a prime and two cycles to one that
+does not.
