@@ -162,17 +162,17 @@ Global registers
      - CNT_ECC_UNC
      - RO
      - 0
-     - Store reads that returned a double-bit error
+     - Store reads and staged result words with a double-bit error
    * - 0x038
      - CNT_RESIDUE
      - RO
      - 0
-     - Residue and row-count check failures, of the array and of the auxiliary ALU's results
+     - Failed attempts ended by a residue, row or beat check of the array, the auxiliary ALU's results or the released result
    * - 0x03C
      - CNT_RANGE
      - RO
      - 0
-     - Range check failures (Montgomery results and folded values at or above 2N)
+     - Failed attempts ended by a range check (Montgomery results and folded values at or above 2N)
    * - 0x040
      - CNT_VERIFY
      - RO
@@ -182,7 +182,7 @@ Global registers
      - CNT_WDOG
      - RO
      - 0
-     - Watchdog expiries
+     - Failed attempts ended by a watchdog expiry
    * - 0x048
      - CNT_RETRY
      - RO
@@ -192,9 +192,10 @@ Global registers
 The fault counters saturate at 0xFFFFFFFF. The two 64-bit counters count every
 cycle out of reset.
 
-INT_STATUS.FAULT is set by every fault detection in a job (residue, row count,
-range, verification, double-bit store error and watchdog expiry) and by no
-corrected single-bit error.
+INT_STATUS.FAULT is set by every counted fault detection of a job (residue, row
+count, range, verification, double-bit store or staging error and watchdog
+expiry, as Detection and recovery defines them) and by no corrected single-bit
+error.
 
 ``irq`` is high when any INT_STATUS bit is set whose enable is set. The COMP and
 ERR bits of ring *r* are enabled by that ring's ``CTRL.IE``, and FAULT by
@@ -450,8 +451,9 @@ from the size fields.
 
 An exponent string may hold bits above its stated length. They are ignored.
 The result is written only when the job completes with OK, and then exactly its
-8 s bytes are written. Nothing else in memory is written except the completion
-record.
+8 s bytes are written. The two exceptions begin after the first result AW (a
+write error, and an uncorrectable staged word, under Detection and recovery).
+Nothing else in memory is written except the completion record.
 
 Jobs
 ====
@@ -603,7 +605,7 @@ Status codes
      - CRT verification failed in both attempts
    * - 11
      - FAULT_ECC
-     - Uncorrectable operand-store error in both attempts
+     - Uncorrectable store or staging error in both attempts, or an uncorrectable staged word after release
    * - 12
      - FAULT_WATCHDOG
      - Watchdog expired in both attempts
@@ -614,6 +616,71 @@ Status codes
 A fault status names the first detection of the failing attempt. A bus error on
 an operand read is reported only after every outstanding response of the job
 has arrived.
+
+Detection and recovery
+----------------------
+
+An attempt of a job fails on a residue or row-count mismatch, a range
+violation, a CRT verification mismatch, a double-bit error in the operand store
+or the result staging buffer, or a watchdog expiry. The first failed attempt is
+restarted once, and the completion then carries RETRIED. The restart uses the
+operands in the store only when every load of the attempt had answered before
+the context was stopped, and otherwise loads every operand again. A second
+failed attempt completes with the status of its first detection and writes no
+result.
+
+The release point is the cycle in which the DMA commits the first result AW,
+which is the cycle before that AW's AWVALID rises. Before it, the result is
+checked on its way out of the store:
+
+* Every word read into the DMA's staging buffer is summed mod 2^16 − 1 after
+  SECDED correction and compared with the residue that the auxiliary ALU
+  checked when it wrote the job's result (the final subtraction, or the last
+  modular addition of a CRT job). A mismatch, or a release in an attempt that
+  has not written its final result, is a residue detection.
+* Every staged word keeps its own SECDED code, which is decoded as the beats are
+  formed. A single-bit error is corrected and not counted. A double-bit error
+  is a double-bit detection.
+
+Either detection before the release point fails the attempt with no result
+byte written. From the release point on, the burst always finishes:
+
+* A double-bit error in a staged word found after the release point gives
+  WSTRB zero on that beat and on every later beat of the result. The job
+  completes with FAULT_ECC and is not retried. The bytes written before it are
+  bytes of the correct result.
+* Any other detection, abort or ring reset from the release point on is not
+  acted on and not counted. The job completes with its own status.
+
+A detection one cycle before the release point still stops the context in
+time, and no byte of the result is written.
+
+When a context is stopped after a detection and an abort or ring reset for its
+ring arrives before the job has ended, the job ends with ABORTED (or with no
+completion record for a ring reset) and no further attempt starts. RETRIED is
+set only if a restart had already happened. A stop of a context with no
+detection behind it is treated as a watchdog expiry of that attempt.
+
+A bus error on an operand read and a detection in the same attempt are
+resolved in favour of the detection. The retry then loads every operand again,
+and BUS_ERROR is reported if the read fails again.
+
+Each failed attempt adds one count, to the counter of the detection that gives
+its status, and sets INT_STATUS.FAULT. When several detections of one context
+arrive in the same cycle, the status and the count follow this order:
+double-bit error, range, residue, verification, watchdog. A detection that
+arrives in the same cycle as an abort or ring reset is counted and sets FAULT,
+and the job still ends as aborted. Detections while the context is stopped
+(after an earlier detection, an abort or a ring reset), and detections after
+release other than a staged double-bit error, are not counted and do not set
+FAULT. The watchdog does not count while the context is stopped. CNT_ECC_UNC is
+the exception to all of this, since it counts every store read and staged word
+with a double-bit error.
+
+The residue class includes every row and beat check of the array: the row count
+of a product, the beat counts at the wrap FIFO's entry and at element 0, and the
+wrap FIFO's consistency check. They count in CNT_RESIDUE and end a second
+attempt with FAULT_RESIDUE.
 
 Completion record
 =================

@@ -39,6 +39,7 @@ module ozp_exp_ctx #(
     output wire [  `OZP_LEN_W-1:0] st_words,
     output wire [ `OZP_AXI_AW-1:0] st_haddr,
     output wire [             9:0] st_bytes,
+    output wire [    `OZP_RES_W:0] st_res,         // {valid, residue}
     input  wire                    st_taken,
     input  wire                    st_rsp,
     input  wire [             1:0] st_rsp_status,
@@ -57,6 +58,7 @@ module ozp_exp_ctx #(
     input  wire                      alu_accept,
     input  wire                      alu_rsp,
     input  wire [     `OZP_AF_W-1:0] alu_rsp_flags,
+    input  wire [    `OZP_RES_W-1:0] alu_rsp_res,
 
     // ARRAY SLOTS, ONE PER CHAIN ENGINE
     output wire [              1:0] slot_req,
@@ -125,6 +127,7 @@ module ozp_exp_ctx #(
   // outstanding work
   reg [3:0] ld_count_reg;
   reg loaded_reg;  // every operand of the job is in the store
+  reg [`OZP_RES_W:0] st_res_reg;  // valid and residue of the result to release
   reg retried_reg;
   reg ld_err_reg;
   reg [3:0] ld_index_reg;
@@ -343,6 +346,7 @@ module ozp_exp_ctx #(
   assign st_words = words;
   assign st_haddr = ptr_result;
   assign st_bytes = {words, 3'd0};
+  assign st_res = st_res_reg;
   assign rel_req = (state_reg == S_RELEASE) & ~fm_stop;
   assign det_verify = verify_fail_reg;
 
@@ -631,6 +635,17 @@ module ozp_exp_ctx #(
         loaded_reg <= 1'b1;
       end
       ld_count_reg <= ld_count_reg + {3'd0, (ld_req & ld_taken)} - {3'd0, ld_rsp};
+    end
+  end
+
+  // RESULT RESIDUE
+  // Only the final result write of the attempt makes the residue valid, so a
+  // release that skips it fails the DMA's check.
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg == S_WDOG)) begin
+      st_res_reg <= {(`OZP_RES_W + 1) {1'b0}};
+    end else if (alu_rsp && (alu_dst == st_src) && (crt || (state_reg == S_FINSUB))) begin
+      st_res_reg <= {1'b1, alu_rsp_res};
     end
   end
 

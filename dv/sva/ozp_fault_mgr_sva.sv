@@ -20,6 +20,7 @@ module ozp_fault_mgr_sva #(
     input logic [ 3:0] fm_end,
     input logic [ 3:0] rel_grant,
     input logic [ 3:0] st_released,
+    input logic [ 3:0] st_stage_ded,
     input logic        wd_start,
     input logic [ 1:0] wd_start_ctx,
     input logic [31:0] wd_bound,
@@ -160,6 +161,24 @@ module ozp_fault_mgr_sva #(
     a_job_bound: assert property (open_reg |-> job_clock_reg <= first_bound_reg + attempt_bound_reg + JOB_SLACK);
     a_end_status: assert property (fm_end[c] |-> (status == `OZP_ST_ABORTED) ||
         ((status >= `OZP_ST_FAULT_RESIDUE) && (status <= `OZP_ST_FAULT_WATCHDOG)));
+
+    // Result write begun and the context not yet released
+    logic out_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_reg <= 1'b0;
+      end else if (ctx_release && (ctx_release_id == c)) begin
+        out_reg <= 1'b0;
+      end else if (st_released[c]) begin
+        out_reg <= 1'b1;
+      end
+    end
+
+    // After release only an uncorrectable staged word stops the context, and
+    // nothing restarts it
+    a_stop_after_release: assert property (out_reg && $rose(fm_stop[c]) |-> $past(st_stage_ded[c]));
+    a_no_retry_after_release: assert property (out_reg |-> !fm_retry[c]);
   end
 
 endmodule
