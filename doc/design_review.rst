@@ -150,6 +150,14 @@ Found during the build
      - medium
      - The term is 32 L + 256 cycles per operation.
      - top-level ``watchdog*`` cases (bound from the architecture note); ``make formal`` proof ``fault_ctx_wdog``
+   * - A flip of a wrap FIFO entry's slot tag moves a row's beats to the other slot while the slot counts still add up, so it is seen later by a beat count or leaks into the next chain.
+     - high
+     - Even parity per entry over the slot tag and flags, written from the pushed values and checked at each read, and a check that a picked row starts at the head entry with its descriptor's slot. A failure empties the FIFO and raises LENGTH on both slots.
+     - array unit cases ``wrap_tag_flip`` and ``wrap_desc_flip``, ``fault_wrap_tag``
+   * - A result-row flag set in the middle of a product's second-to-last row leaves the product without its result, and only the watchdog sees it, about 395,000 cycles later against 16,000 for a clean job.
+     - high
+     - A result deadline per slot and product: the last result word must arrive within (L + 16)(L + 74) cycles of row 0's entry, or LENGTH. The bound covers the worst sharing with at least 19 % to spare.
+     - array unit case ``result_row_flip``, ``fault_last_row``
 
 Review of detection and recovery
 ================================
@@ -164,57 +172,57 @@ Review of detection and recovery
      - Covered by
    * - After a CRT verification passes, bit 7 of the result store's source address flips, so the DMA stages m_q (bank 1, 0x780) instead of m (0x700). Every word decodes cleanly and nothing compares the staged words with the verified value, so m_q is released with OK, and gcd(m_q^e − c, N) = q.
      - high
-     - Open. The residue that the ALU check recorded for the final result goes with ``st_req``, and the DMA compares it with the residue of the words it stages before the first AW. A mismatch is a RESIDUE detection.
-     - top-level fault case ``fault_release_src_addr``, not yet written
+     - The residue that the ALU check formed for the job's final result goes with ``st_req`` with a valid bit that only the attempt's final write sets, and the DMA compares it with the residue of the corrected words it stages before the first AW. A mismatch or a missing valid bit is a RESIDUE detection of the context.
+     - ``fault_release_src_addr``, ``fault_release_req_src``
    * - A flip in the DMA staging buffer after the store reads, while W is held off, is written out with OK, because the buffer holds plain 64-bit words.
      - high
-     - Open. Staged words keep their SECDED code and are decoded at the head of the buffer. A double error before the first AW ends the store with ECC, and one after it zeroes the remaining strobes and ends the job with FAULT_ECC. Byte parity covers the realignment registers.
-     - ``fault_staging_flip`` and ``fault_staging_double``, not yet written
+     - Staged words keep their SECDED code and are decoded one load ahead of the beat. A double error before the first AW ends the store with ECC, and one after it zeroes the remaining strobes and ends the job with FAULT_ECC. The realignment registers after the decoders carry no code (listed in the README).
+     - ``fault_staging_flip``, ``fault_staging_double``, ``fault_staging_late``
    * - A flip in a held window, in ``a_addr`` or in a slot's A-stage load address makes a MODEXP or MULTIEXP multiply by the wrong table entry. The A residue is summed from the store read, so every product checks and the wrong result is released with OK. A result word written to a wrong address passes the read-back the same way.
      - high
      - Open. The sequencer folds the windows it issues into a residue and compares it with the residue of X from CHECK before release. Each context keeps the residue of every value and table entry as written, and a stage load is compared with the residue of the entry that the window names.
-     - ``fault_window_reg`` and ``fault_table_addr``, not yet written
+     - none yet (open, listed in the README)
    * - A flip in the DMA's realignment registers during a load is stored with a fresh code. A flipped c passes the CRT verification, which reads the same c, and c'^d is released with OK. A flipped p or dp fails both attempts, because the retry reads the same words.
      - high
      - Open. The DMA sums the residue of the operand bytes as they arrive, the store side sums the words written, and the two are compared at ``ld_rsp``. A mismatch is a detection during the load, so the retry reloads.
-     - ``fault_load_realign``, not yet written
+     - none yet (open, listed in the README)
    * - A watchdog expiry in the middle of a load makes the DMA drop the load's store writes and still give ``ld_rsp``. By ``fm_retry`` every load has answered, so the retry starts from a partly written operand, and a MODEXP completes OK with a wrong result.
      - high
-     - Open. ``ld_rsp`` carries a dropped flag, and the retry reloads every operand when any load of the attempt was dropped or unanswered when ``fm_stop`` rose.
-     - ``fault_wdog_in_load``, not yet written
+     - None needed. A load answers only after every store write of it is done, writes are blocked while ``ctx_drop`` is high, and the context marks its operands loaded only in the load wait, which a stop leaves one cycle later, so a load that lost a write is never counted as loaded and the retry reloads.
+     - ``fault_retry_load``, ``fault_load_slverr``
    * - An ALU left busy by a flip, with no operation or with one that never answers, hangs every context. The watchdog count stops while a context waits for the ALU grant, and the drain waits for the ALU's answer.
      - high
-     - Open. The ALU bounds its own busy time by the operation's cycle count, bank waits and wipe, then drops the operation and answers with a detection. ``fm_stop`` of the owning context aborts its operation into the wipe.
-     - ``fault_alu_stuck``, not yet written
+     - An unused state, or any state other than idle and wipe held for 4,096 cycles, ends the operation with a detection answer and a full wipe. Ending an operation on the owner's ``fm_stop`` is not built (listed in the README).
+     - ALU unit cases ``stuck_state`` and ``wipe_length``
    * - CMD.ABORT or CMD.RESET during the drain of a first-attempt detection is followed by ``fm_retry``, because the retry rule matches first. ABORTED is lost, or the ring reset waits for a whole second attempt.
      - medium
-     - Open. An abort or reset is latched in every state before release and outranks the retry and the fault status at the end of the drain. The interface note states the outcome.
-     - ``abort_in_drain`` and ``reset_in_drain``, not yet written
+     - None needed in the RTL, which already lets an abort during a drain set ABORTED and blocks the restart. The interface note now states the outcome.
+     - ``abort_in_drain``, ``reset_in_drain``
    * - A watchdog expiry or abort in the cycle of ``st_released`` cannot stop the AW, which sampled ``ctx_drop`` of the cycle before, but a fault manager that tests a registered released flag still acts on it. The result is written and the job is retried, or ends with a fault status or ABORTED.
      - medium
-     - Open. A detection or abort in the cycle of ``st_released`` counts as after release, and an assertion checks that ``fm_stop`` never rises from that cycle on.
-     - ``fault_release_same_cycle``, not yet written
+     - None needed in the RTL, whose running state ends in the cycle of ``st_released``. The interface note states the release point, and two assertions check that after release only an uncorrectable staged word stops the context and nothing restarts it.
+     - ``fault_release_same_cycle``, ``fault_release_cycle_before`` and their ``_retry`` forms
    * - A flip of a context's stop state with no detection drains the job and ends it with ``fm_end``, whose status is still OK. The completion says OK and the result was never written.
      - medium
-     - Open. The fault manager keeps each stop with its cause and parity. ``fm_end`` never carries OK, a stop without a cause counts as a detection of the attempt, and ``rel_grant`` also needs no detection recorded in the attempt.
-     - ``fault_fm_stop_flip``, not yet written
+     - A stop with no recorded cause counts as a watchdog expiry of the attempt (counted, FAULT set, retried), so a job ends OK only through the release.
+     - ``fault_fm_stop_flip``
    * - A flip of ``ctx_clean`` in the middle of a scrub lets a new job load into the context. The order between its accesses and the scrub is free, so the scrub zeroes X after CHECK X has passed, and a MODEXP completes OK with its low windows read as zero.
      - high
      - Open. A job's access to a context being scrubbed is a detection, allocation also needs the store's scrub-busy flag low, and the scrubber's word counter is duplicated.
-     - ``fault_clean_flip``, not yet written
+     - none yet (open, listed in the README)
    * - The descriptor held through the job has no protection. A flip of PTR_RESULT writes the result over another buffer with OK, and flips of X_BITS, WINDOW, TAG or INDEX give a wrong result or record. The retry uses the same held copy, and the ring entry may already be reused.
      - high
      - Open. The held descriptor carries SECDED per 64-bit field, decoded at each use, and a double error ends the job with FAULT_ECC. The DMA's command registers carry parity, checked before the first AR or AW.
-     - ``fault_desc_ptr_result`` and ``fault_desc_x_bits``, not yet written
+     - none yet (open, listed in the README)
    * - A flip of a MODEXP's program step to the release step is granted, because ``rel_grant`` needs only the context not stopped, and the scrubbed TMP2 is released as 0 with OK. A flip of the squaring counter gives one squaring too many with every check passing.
      - high
-     - Open. Release is granted only when the context's completed products and ALU operations equal the closed-form counts held for the watchdog bound, and for CRT only after the verification's EQ.
-     - ``fault_seq_pc`` and ``fault_seq_square_count``, not yet written
+     - The jump to release is caught by the release residue check, whose valid bit only the attempt's final write sets. The extra squaring is open (listed in the README).
+     - ``fault_seq_pc``
    * - A watchdog expiry during the drain of a RESIDUE detection, a range failure and a double-bit error in one cycle, or an expiry in a load whose burst then returns SLVERR, have no stated count or status. The interface note, the test plan and the known issues give three different counter rules.
      - low
-     - Open. Each failed attempt counts once, in the counter of its first detection, and detections while stopped or after release are not counted. Sources that meet in one cycle rank RESIDUE, RANGE, ECC, VERIFY, WATCHDOG.
-     - ``fault_drain_count`` and ``fault_same_cycle_status``, not yet written
+     - Each failed attempt counts once, in a fixed order of the sources that meet in one cycle, every counted detection sets FAULT, and detections while stopped or after release are not counted. The interface note states it once.
+     - ``fault_drain_count``, ``fault_two_checks``, ``fault_wrap_pointer_slots``; no case puts two sources in one cycle
    * - One flip of a CHECK or CMP flag (LT of CMP A < N, for example) fails a valid job with BASE_RANGE, EVEN_MODULUS, ZERO_EXPONENT or BAD_SIZE. An argument status is not a detection, so there is no retry.
      - medium
      - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
-     - ``fault_check_flag``, not yet written
+     - none yet (open, listed in the README)

@@ -27,6 +27,7 @@
     .st_words     (st_words), \
     .st_haddr     (st_haddr), \
     .st_bytes     (st_bytes), \
+    .st_res       (st_res), \
     .st_taken     (st_taken), \
     .st_rsp       (st_rsp), \
     .st_rsp_status(st_rsp_status), \
@@ -43,6 +44,7 @@
     .alu_accept   (alu_accept), \
     .alu_rsp      (alu_rsp), \
     .alu_rsp_flags(alu_rsp_flags), \
+    .alu_rsp_res  (alu_rsp_res), \
     .slot_req     (slot_req), \
     .slot_grant   (slot_grant), \
     .slot_grant_id(slot_grant_id), \
@@ -70,10 +72,10 @@
 
 // Output bits of one context
 `define CTX_OUT_W(pos_w) (27 + 32 + `OZP_AXI_AW * 2 + 10 * 2 + `OZP_SADDR_W * 6 + `OZP_LEN_W * 3 \
-    + `OZP_ALU_OP_W + `OZP_ALU_ARG_W + 2 * `OZP_ACMD_W + 2 * (pos_w) + 2 * (`OZP_BANK_AW + 1))
+    + `OZP_ALU_OP_W + `OZP_ALU_ARG_W + 2 * `OZP_ACMD_W + 2 * (pos_w) + 2 * (`OZP_BANK_AW + 1) + `OZP_RES_W + 1)
 
 // Input bits of one context
-`define CTX_IN_W (17 + 2 * 7 + 8 + `OZP_DESC_W + `OZP_AF_W + `OZP_NUM_SLOT + `OZP_MAX_WIN)
+`define CTX_IN_W (17 + 2 * 7 + 8 + `OZP_DESC_W + `OZP_AF_W + `OZP_RES_W + `OZP_NUM_SLOT + `OZP_MAX_WIN)
 
 // One job context, unmutated or mutated, with its inputs and its outputs each in one bus
 module ctx_copy #(
@@ -101,6 +103,7 @@ module ctx_copy #(
   wire                     alu_accept;
   wire                     alu_rsp;
   wire [    `OZP_AF_W-1:0] alu_rsp_flags;
+  wire [   `OZP_RES_W-1:0] alu_rsp_res;
   wire [              1:0] slot_grant;
   wire                     slot_grant_id;
   wire [`OZP_NUM_SLOT-1:0] slot_idle;
@@ -133,6 +136,7 @@ module ctx_copy #(
   wire [         `OZP_LEN_W-1:0] st_words;
   wire [        `OZP_AXI_AW-1:0] st_haddr;
   wire [                    9:0] st_bytes;
+  wire [           `OZP_RES_W:0] st_res;
   wire                           alu_req;
   wire [      `OZP_ALU_OP_W-1:0] alu_op;
   wire [         `OZP_LEN_W-1:0] alu_len;
@@ -154,7 +158,7 @@ module ctx_copy #(
 
   assign {
     job_start, job_desc, done_taken, wd_taken, ld_taken, ld_rsp, ld_rsp_err,
-    st_taken, st_rsp, st_rsp_status, dma_busy, alu_taken, alu_accept, alu_rsp, alu_rsp_flags,
+    st_taken, st_rsp, st_rsp_status, dma_busy, alu_taken, alu_accept, alu_rsp, alu_rsp_flags, alu_rsp_res,
     slot_grant, slot_grant_id, slot_idle, cmd_taken, chain_done, flush_taken,
     win_taken, win_rsp, win_bits, fm_stop, fm_end, fm_retry, fm_end_status, rel_grant
   } = inputs;
@@ -178,7 +182,7 @@ module ctx_copy #(
   assign outputs = {
     idle, done_req, done_status, done_retried, wd_req, wd_bound, wd_count_en,
     ld_req, ld_haddr, ld_bytes, ld_dst, ld_words,
-    st_req, st_src, st_words, st_haddr, st_bytes,
+    st_req, st_src, st_words, st_haddr, st_bytes, st_res,
     alu_req, alu_op, alu_len, alu_arg, alu_x, alu_y, alu_m, alu_dst,
     slot_req, cmd_req, cmd_data, flush_req, win_req, win_pos, win_base,
     seq_drained, rel_req, det_verify
