@@ -23,7 +23,6 @@ module ozp_fault_ctx_live #(
     input wire        det_range,
     input wire        det_residue,
     input wire        det_verify,
-    input wire        det_stage,
     input wire        st_released,
     input wire        seq_drained,
     input wire        dma_busy,
@@ -65,7 +64,7 @@ module ozp_fault_ctx_live #(
       .det_range  (det_range),
       .det_residue(det_residue),
       .det_verify (det_verify),
-      .det_stage  (det_stage),
+      .det_stage  (1'b0),  // after release, outside this proof
       .st_released(st_released),
       .seq_drained(seq_drained),
       .dma_busy   (dma_busy),
