@@ -403,6 +403,30 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_wrap_pointer``
      - bit 4 of the wrap FIFO read pointer flipped 2,000 cycles after the hand-off, with a MODEXP on a second ring
      - one detection count per failed attempt, OK with RETRIED for the job and for the other ring's job if its chain was caught too, CNT_RETRY equal to the RETRIED completions, no hang
+   * - ``fault_wrap_tag``
+     - the slot tag of the wrap FIFO's head entry flipped while the FIFO holds an entry, in a MODEXP of L = 33 with a MODEXP on a second ring
+     - a LENGTH detection on both slots a few cycles after the flip (entry parity), CNT_RESIDUE counting each failed attempt, OK with RETRIED for both jobs
+   * - ``fault_release_src_addr``
+     - bit 7 of the DMA's staging read address while an RSA-2048 CRT result is staged, so that m_q would be staged in place of m
+     - a RESIDUE detection before the first result AW (release residue check), no result byte written in the first attempt, OK with RETRIED and the model's result, CNT_RESIDUE 1
+   * - ``fault_release_req_src``
+     - bit 8 of the source address in the sequencer's store request of a MODEXP
+     - as ``fault_release_src_addr``
+   * - ``fault_staging_flip``
+     - one bit of a staged result word while the result waits to be sent
+     - corrected by the staging buffer's SECDED: OK without RETRIED and the model's result
+   * - ``fault_staging_double``
+     - two bits of one staged word before the first AW
+     - an ECC detection, no result byte written in the first attempt, OK with RETRIED
+   * - ``fault_staging_late``
+     - two bits of a staged word after the first AW
+     - FAULT_ECC without a retry, the beats from that word on written with WSTRB zero, no wrong byte in memory
+   * - ``fault_fm_stop_flip``
+     - the fault manager's job state of the target context moved to its stop state with no detection
+     - taken as a watchdog detection: CNT_WDOG 1, FAULT set, OK with RETRIED and the model's result
+   * - ``fault_seq_pc``
+     - the sequencer's program step of a MODEXP moved from its chain step straight to the release step
+     - the release residue check refuses the unwritten result: CNT_RESIDUE 1, OK with RETRIED and the model's result
    * - ``fault_alu_once``
      - bit 5 of the ALU's first adder result in the first word of the FOLD of a two-word FOLD MODMUL. The word's input residue is already taken, and the word is the copy of X that the fold runs on
      - one ALU detection with the range flag clear and no array detection, CNT_RESIDUE 1 and no other detection count, OK with RETRIED and the model's result, CNT_RETRY 1
@@ -698,11 +722,12 @@ live value in a given cycle. Only the result-changing flips enter the figure.
 Results
 -------
 
-The full 10,000-flip run has not been made yet. Its first 800 flips (``make
-faults FAULTS_FLIPS=800``, seed ``merlin``, the retry in place) took 25
-minutes with two threads and gave the following. They were drawn from the
-earlier pool of MODEXP and MODMUL jobs only, so the same flip indices now
-land on other jobs.
+The full run (``make faults FAULTS_JOBS=5``, seed ``merlin``, 10,000 flips
+over the 63 jobs of lengths 2 to 8 and 422 points) took 1 hour 55 minutes with
+five threads and simulated 111,940,200 cycles. It was made on the RTL before
+the wrap FIFO's entry parity, the result deadline, the ALU's store-port
+register and stuck-operation limit, and the release residue check. It gave the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -716,58 +741,61 @@ land on other jobs.
      - Result-changing
      - ECC corrected
    * - Array
-     - 159
-     - 8
-     - 151
+     - 2,027
+     - 156
+     - 1,871
      - 0
      - 0
-     - 6
-     - 0
-   * - Accumulators
-     - 157
-     - 13
      - 144
      - 0
+   * - Accumulators
+     - 1,947
+     - 111
+     - 1,836
      - 0
-     - 13
+     - 0
+     - 111
      - 0
    * - Slot buffers
-     - 174
-     - 3
-     - 171
+     - 2,014
+     - 31
+     - 1,983
      - 0
      - 0
-     - 3
+     - 31
      - 0
    * - Wrap FIFO
-     - 161
-     - 6
+     - 2,038
      - 155
+     - 1,883
      - 0
      - 0
-     - 6
+     - 81
      - 0
    * - Operand store
-     - 149
+     - 1,974
      - 0
-     - 149
+     - 1,974
      - 0
      - 0
      - 0
-     - 9
+     - 190
    * - All
-     - 800
-     - 30
-     - 770
+     - 10,000
+     - 453
+     - 9,547
      - 0
      - 0
-     - 28
-     - 9
+     - 367
+     - 190
 
-All 28 result-changing flips were caught (100 %). With so few result-changing
-flips this bounds the escape rate only loosely, and 99.9 % needs the full run.
-One caught flip (wrap FIFO read pointer, bit 4) raised a watchdog expiry but
-its job never completed, which leaves the ring stuck.
+All 367 result-changing flips were caught (100.00 %), and no flip escaped or
+hung. Every operand-store flip was corrected by SECDED or fell on a word that
+was not read again. At 367 result-changing flips the run shows no escape, and
+a single escape would have put the figure at 99.73 %, so the run supports the
+99.9 % requirement only as far as 367 samples can.
+
+RESULTS_1000
 
 
 Exclusions
