@@ -139,7 +139,7 @@ Figures from this machine. Each names the make target that measured it.
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 94.2 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress REGRESS_JOBS=2` |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 114 passed, 0 failed, 1 listed known failure (`crt_target_2048`) | | `make test-top` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 149 passed, 0 failed, 1 listed known failure (`crt_target_2048`) | | `make test-top` |
 | Coverage, `make test`'s top-level, array and ALU runs | lines 4,434 / 4,446 (99.7 %), branches 1,374 / 1,390 (98.8 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 78 passed, 0 failed | | `make test-array` |
