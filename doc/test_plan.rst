@@ -795,7 +795,10 @@ was not read again. At 367 result-changing flips the run shows no escape, and
 a single escape would have put the figure at 99.73 %, so the run supports the
 99.9 % requirement only as far as 367 samples can.
 
-RESULTS_1000
+On the current RTL, the first 1,000 flips of the same seed (``make faults
+FAULTS_FLIPS=1000 FAULTS_JOBS=3``, 19 minutes) caught 34 of 34 result-changing
+flips (40 caught, 960 masked, none escaped or hung, 13 store errors
+corrected).
 
 
 Exclusions

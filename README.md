@@ -146,7 +146,7 @@ Figures from this machine. Each names the make target that measured it.
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
 | Short fault campaign (40 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 41 passed, 0 failed, 3 of 3 result-changing flips caught, 57 s of simulation | 99.9 % | `make test-faults` |
 | Fault campaign, 10,000 single-bit flips of seed merlin into array registers, accumulators, slot buffers, the wrap FIFO and store words | 367 of 367 result-changing flips caught (100.00 %), 453 caught, 9,547 masked, none escaped or hung, 190 store errors corrected | 99.9 % | `make faults FAULTS_JOBS=5`, on the RTL before the wrap FIFO parity, the result deadline, the ALU's store-port register and the release check |
-| Fault campaign, first 1,000 flips of seed merlin on the current RTL | RESULT1000 | 99.9 % | `make faults FAULTS_FLIPS=1000` |
+| Fault campaign, first 1,000 flips of seed merlin on the current RTL | 34 of 34 result-changing flips caught (100.00 %), 40 caught, 960 masked, none escaped or hung, 13 store errors corrected | 99.9 % | `make faults FAULTS_FLIPS=1000` |
 | Proofs | 5 of 5 pass | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
 
