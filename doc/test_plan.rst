@@ -693,10 +693,13 @@ job. Every such line and a fraction below target is one failure.
 Running it
 ----------
 
-* ``make test-faults`` runs 40 flips from seed ``harrier`` in two threads, on
+* ``make test-faults`` runs 120 flips from seed ``harrier`` in two threads, on
   the nine jobs of length 8 with 16-bit exponents (``--smin 8 --smax 8 --xbits
-  16``), and is part of ``make test``. Its 40 flips fall on 25 MODEXP, 4 MODMUL,
-  6 MULTIEXP, 3 FOLD and 2 CRT jobs.
+  16``), and is part of ``make test``. Its 120 flips fall on 67 MODEXP, 16
+  MODMUL, 13 MULTIEXP, 10 FOLD and 14 CRT jobs. It ran 40 flips until the
+  release check and the ALU's shorter wipe moved the jobs' timing, after which
+  those 40 held no result-changing flip and the run failed for want of one, so
+  it was lengthened. The first 40 flips are the same as before.
 * ``make faults`` runs 10,000 flips from seed ``merlin`` outside CI. The seed
   and the count are ``FAULTS_SEED`` and ``FAULTS_FLIPS``, and the threads
   ``FAULTS_JOBS``. A flip depends only on the seed and its index, so a shorter
@@ -707,13 +710,10 @@ Each flip runs on a freshly reset block, which spends about 2,000 cycles in the
 store scrub before its job. At length 8 every element holds a live row for most
 of a product, so about one flip in seven changes a result there (8 of the
 first 60 flips of seed ``harrier``), against none in 200 at lengths 2 and 3.
-The short subset therefore runs at the largest length with short exponents and
-few flips. It took 3 minutes 17 seconds
-(664,231 cycles in 197 s of simulation) on a machine shared with other builds
-at a load of about 15 on 8 cores, and caught 6 of its 6 result-changing flips.
-Flip 26 (wrap FIFO read pointer, bit 4) is caught by a watchdog expiry but its
-job never completes, and it alone takes about 250,000 of those cycles. The full
-campaign takes several hours with two threads.
+The short subset therefore runs at the largest length with short exponents.
+Its 120 flips simulated 1,151,253 cycles in 53 s with seven threads and
+caught 4 of its 4 result-changing flips (flips 60, 68, 86 and 103). The full
+campaign takes about two hours with five threads.
 
 Most single-cycle flips are masked, because at s = 2 to 8 a product has 3 to 9
 rows, so most of the eight elements, and most buffer and FIFO words, hold no

@@ -144,7 +144,7 @@ Figures from this machine. Each names the make target that measured it.
 | Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 78 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
-| Short fault campaign (40 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 41 passed, 0 failed, 3 of 3 result-changing flips caught, 57 s of simulation | 99.9 % | `make test-faults` |
+| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 4 of 4 result-changing flips caught, 53 s with seven threads | 99.9 % | `make test-faults` |
 | Fault campaign, 10,000 single-bit flips of seed merlin into array registers, accumulators, slot buffers, the wrap FIFO and store words | 367 of 367 result-changing flips caught (100.00 %), 453 caught, 9,547 masked, none escaped or hung, 190 store errors corrected | 99.9 % | `make faults FAULTS_JOBS=5`, on the RTL before the wrap FIFO parity, the result deadline, the ALU's store-port register and the release check |
 | Fault campaign, first 1,000 flips of seed merlin on the current RTL | 34 of 34 result-changing flips caught (100.00 %), 40 caught, 960 masked, none escaped or hung, 13 store errors corrected | 99.9 % | `make faults FAULTS_FLIPS=1000` |
 | Proofs | 5 of 5 pass | | `make formal` |
