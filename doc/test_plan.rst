@@ -711,7 +711,8 @@ store scrub before its job. At length 8 every element holds a live row for most
 of a product, so about one flip in seven changes a result there (8 of the
 first 60 flips of seed ``harrier``), against none in 200 at lengths 2 and 3.
 The short subset therefore runs at the largest length with short exponents.
-Its 120 flips simulated 1,151,253 cycles in 53 s with seven threads and
+Its 120 flips simulated 1,151,253 cycles in 186 s with two threads in CI's
+``make test`` (53 s with seven threads on an idle machine) and
 caught 4 of its 4 result-changing flips (flips 60, 68, 86 and 103). The full
 campaign takes about two hours with five threads.
 

@@ -140,11 +140,11 @@ Figures from this machine. Each names the make target that measured it.
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress REGRESS_JOBS=2` |
 | Top-level CI set and fault cases (`ci.list`, `fault.list`) | 149 passed, 0 failed, 1 listed known failure (`crt_target_2048`) | | `make test-top` |
-| Coverage, `make test`'s top-level, array and ALU runs | lines 4,434 / 4,446 (99.7 %), branches 1,374 / 1,390 (98.8 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
+| Coverage, `make test`'s top-level, array and ALU runs | lines 4,642 / 4,661 (99.6 %), branches 1,426 / 1,444 (98.8 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 78 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
-| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 4 of 4 result-changing flips caught, 53 s with seven threads | 99.9 % | `make test-faults` |
+| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 4 of 4 result-changing flips caught, 1,151,253 cycles in 186 s with two threads during `make test` | 99.9 % | `make test-faults` |
 | Fault campaign, 10,000 single-bit flips of seed merlin into array registers, accumulators, slot buffers, the wrap FIFO and store words | 367 of 367 result-changing flips caught (100.00 %), 453 caught, 9,547 masked, none escaped or hung, 190 store errors corrected | 99.9 % | `make faults FAULTS_JOBS=5`, on the RTL before the wrap FIFO parity, the result deadline, the ALU's store-port register and the release check |
 | Fault campaign, first 1,000 flips of seed merlin on the current RTL | 34 of 34 result-changing flips caught (100.00 %), 40 caught, 960 masked, none escaped or hung, 13 store errors corrected | 99.9 % | `make faults FAULTS_FLIPS=1000` |
 | Proofs | 5 of 5 pass | | `make formal` |
