@@ -202,7 +202,7 @@ known issues.
   checked with `make synth-unit` only. The path into the wrap is not fixed. A
   two-element run (`make synth SYNTH_PARAMS="NUM_PE=2"`) on the store and DMA
   changes without the ALU and sequencer ones gave 441,299 cells and −300.1 ps
-  on the same paths. Neither run has been repeated on the landed RTL (about
+  on the same paths. Neither run has been repeated on the current RTL (about
   two hours each).
 - The sequencer's unit slack is down to +7.8 ps (`make synth-unit
   UNIT=ozp_exp_seq`) since the job context was split into three modules,
@@ -217,8 +217,9 @@ known issues.
   realignment registers (a flipped c passes CRT verification), a `ctx_clean`
   flip during a scrub, the held descriptor (PTR_RESULT, X_BITS, WINDOW), the
   sequencer's squaring counter, and the realignment registers after the
-  staging buffer's decoders. CRT jobs are covered against the first and fourth
-  by their verification. `doc/design_review.rst` gives each case and its
+  staging buffer's decoders. In CRT jobs the verification catches the table,
+  store-address, scrub and squaring cases, but not a flipped c, a flipped
+  PTR_RESULT or the staging realignment. `doc/design_review.rst` gives each case and its
   proposed fix.
 - A single flip of a CHECK or CMP flag can fail a valid job with an argument
   status, which is not retried.
