@@ -133,6 +133,11 @@ Global registers
      - RW
      - 256
      - Watchdog allowance in cycles per AXI burst of a job
+   * - 0x01C
+     - VERSION
+     - RO
+     - see fields
+     - Release and build parameters, in the table below
    * - 0x020
      - CYCLE_LO
      - RO
@@ -188,6 +193,32 @@ Global registers
      - RO
      - 0
      - Jobs restarted after a first failed attempt
+
+VERSION gives the release of the block and the sizes that software needs to
+drive it. It reads 0x01008408 in the product build and 0x01008402 in the layout
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - [7:0]
+     - PE
+     - ``NUM_PE`` (8, or 2 in the layout build)
+   * - [11:8]
+     - CONTEXTS
+     - 4
+   * - [15:12]
+     - RINGS
+     - 8
+   * - [23:16]
+     - MINOR
+     - 0
+   * - [31:24]
+     - MAJOR
+     - 1
 
 The fault counters saturate at 0xFFFFFFFF. The two 64-bit counters count every
 cycle out of reset.

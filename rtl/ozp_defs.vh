@@ -202,6 +202,7 @@
 `define OZP_R_INT_STATUS  12'h010
 `define OZP_R_INT_ENABLE  12'h014
 `define OZP_R_WD_ALLOW    12'h018
+`define OZP_R_VERSION     12'h01c
 `define OZP_R_CYCLE_LO    12'h020
 `define OZP_R_CYCLE_HI    12'h024
 `define OZP_R_BUSY_LO     12'h028

@@ -85,6 +85,10 @@ module ozp_regs #(
   localparam [7:0] CFG_RINGS = `OZP_NUM_RING;
   localparam [7:0] CFG_CONTEXTS = `OZP_NUM_CTX;
   localparam [7:0] CFG_PE = NUM_PE[7:0];
+  localparam [7:0] RELEASE_MAJOR = 8'd1;
+  localparam [7:0] RELEASE_MINOR = 8'd0;
+  localparam [3:0] VERSION_RINGS = `OZP_NUM_RING;
+  localparam [3:0] VERSION_CONTEXTS = `OZP_NUM_CTX;
 
   // Global register word index, offset bits 6:2
   localparam [4:0] G_ID = 5'h00;
@@ -94,6 +98,7 @@ module ozp_regs #(
   localparam [4:0] G_INT_STATUS = 5'h04;
   localparam [4:0] G_INT_ENABLE = 5'h05;
   localparam [4:0] G_WD_ALLOW = 5'h06;
+  localparam [4:0] G_VERSION = 5'h07;
   localparam [4:0] G_CYCLE_LO = 5'h08;
   localparam [4:0] G_CYCLE_HI = 5'h09;
   localparam [4:0] G_BUSY_LO = 5'h0a;
@@ -514,6 +519,7 @@ module ozp_regs #(
       G_INT_STATUS:  global_word = {{(DW - NUM_INT) {1'b0}}, int_status_reg};
       G_INT_ENABLE:  global_word = {{(DW - NUM_INT) {1'b0}}, fault_ie_reg, {(NUM_INT - 1) {1'b0}}};
       G_WD_ALLOW:    global_word = wd_allow_reg;
+      G_VERSION:     global_word = {RELEASE_MAJOR, RELEASE_MINOR, VERSION_RINGS, VERSION_CONTEXTS, CFG_PE};
       G_CYCLE_LO:    global_word = cycle_reg[31:0];
       G_CYCLE_HI:    global_word = cycle_hi_reg;
       G_BUSY_LO:     global_word = busy_count[31:0];

@@ -11,6 +11,7 @@
 #define OZP_REG_INT_STATUS       0x010u
 #define OZP_REG_INT_ENABLE       0x014u
 #define OZP_REG_WD_ALLOW         0x018u
+#define OZP_REG_VERSION          0x01Cu
 #define OZP_REG_CYCLE_LO         0x020u
 #define OZP_REG_CYCLE_HI         0x024u
 #define OZP_REG_BUSY_LO          0x028u
@@ -35,6 +36,20 @@
 #define OZP_CONFIG_CTX_MASK      0x0000FF00u
 #define OZP_CONFIG_PE_SHIFT      16
 #define OZP_CONFIG_PE_MASK       0x00FF0000u
+
+/* VERSION */
+#define OZP_VERSION_PE_SHIFT     0
+#define OZP_VERSION_PE_MASK      0x000000FFu
+#define OZP_VERSION_CTX_SHIFT    8
+#define OZP_VERSION_CTX_MASK     0x00000F00u
+#define OZP_VERSION_RINGS_SHIFT  12
+#define OZP_VERSION_RINGS_MASK   0x0000F000u
+#define OZP_VERSION_MINOR_SHIFT  16
+#define OZP_VERSION_MINOR_MASK   0x00FF0000u
+#define OZP_VERSION_MAJOR_SHIFT  24
+#define OZP_VERSION_MAJOR_MASK   0xFF000000u
+#define OZP_RELEASE_MAJOR        1u
+#define OZP_RELEASE_MINOR        0u
 
 /* CTRL */
 #define OZP_CTRL_ENABLE          0x00000001u

@@ -26,6 +26,7 @@ enum : uint32_t {
   R_INT_STATUS = 0x010,
   R_INT_ENABLE = 0x014,
   R_WD_ALLOW = 0x018,
+  R_VERSION = 0x01c,
   R_CYCLE_LO = 0x020,
   R_CYCLE_HI = 0x024,
   R_BUSY_LO = 0x028,

@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <cstring>
 #include <map>
 #include <random>
 
@@ -6,6 +7,7 @@
 #include "cases.h"
 #include "keys.h"
 #include "ref_openssl.h"
+#include "verilated.h"
 
 namespace {
 
@@ -238,6 +240,13 @@ void check_busy(Bench& bench, uint32_t before) {
 
 // REGISTERS
 
+// Array size of the model under test, given by make as +num_pe=
+unsigned build_num_pe(const Case& c) {
+  const std::string match = Verilated::commandArgsPlusMatch("num_pe=");
+  if (!match.empty()) return unsigned(std::stoul(match.substr(std::strlen("+num_pe="))));
+  return unsigned(c.get("num_pe", 8));
+}
+
 unsigned test_registers(const Case& c) {
   Bench bench(options(c));
   bench.reset(8);
@@ -253,6 +262,8 @@ unsigned test_registers(const Case& c) {
   expect(R_INT_STATUS, 0, "INT_STATUS");
   expect(R_INT_ENABLE, 0, "INT_ENABLE");
   expect(R_WD_ALLOW, 256, "WD_ALLOW");
+  const uint32_t version = (1u << 24) | (0u << 16) | (8u << 12) | (4u << 8) | uint32_t(c.get("num_pe", 8));
+  expect(R_VERSION, version, "VERSION");
   for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) expect(addr, 0, "fault counter");
   expect(0x04c, 0, "unmapped 0x04c");
   expect(0x0fc, 0, "unmapped 0x0fc");
@@ -266,6 +277,8 @@ unsigned test_registers(const Case& c) {
   // read-only fields, strobes and clamps
   bench.reg_write(R_ID, 0);
   expect(R_ID, 0x4f5a5031, "ID after write");
+  bench.reg_write(R_VERSION, ~version);
+  expect(R_VERSION, version, "VERSION after write");
   bench.reg_write(R_WD_ALLOW, 0xaabbccdd, 0x2);
   expect(R_WD_ALLOW, 0x0000cc00, "WD_ALLOW after a one-byte write");
   bench.reg_write(R_WD_ALLOW, 256);
