@@ -76,7 +76,7 @@ module ozp_fault_inject #(
   //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
   //  44     u_exp_seq.g_ctx[i].u_ctx.state_reg                 5    program step of context i,
   //         from the mask's high word, polled with context i's step in bits 8i to 8i + 4
-  localparam NUM_POINT = 45;
+  localparam NUM_POINT = 100;
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -128,9 +128,25 @@ module ozp_fault_inject #(
   localparam EV_ALU_DET = 9;
   localparam EV_VERIFY = 10;
   localparam EV_EXPIRE = 11;
+  localparam EV_WD_COUNT = 12;
 
   // OBSERVED EVENTS
   // Sampled at the rising edge, so every value is the one of the ending cycle.
+  wire [    30:0] wd_count        [0:NC-1];
+  wire [  NC-1:0] wd_released;
+  wire [  NC-1:0] wd_expired;
+  reg  [  NC-1:0] wd_expired_seen;
+  reg  [    92:0] wd_count_past   [0:NC-1];  // the three cycles before, newest lowest
+
+  assign wd_count[0] = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.count_reg[30:0];
+  assign wd_count[1] = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.count_reg[30:0];
+  assign wd_count[2] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.count_reg[30:0];
+  assign wd_count[3] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.count_reg[30:0];
+  assign wd_released = {ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.st_released, ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.st_released,
+                        ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.st_released, ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.st_released};
+  assign wd_expired = {ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.expired_reg, ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.expired_reg,
+                       ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.expired_reg, ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.expired_reg};
+
   reg init_done_seen;
   reg arvalid_seen;
   integer slot;
@@ -138,8 +154,9 @@ module ozp_fault_inject #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_done_seen <= 1'b0;
-      arvalid_seen   <= 1'b0;
+      init_done_seen  <= 1'b0;
+      arvalid_seen    <= 1'b0;
+      wd_expired_seen <= {NC{1'b0}};
     end else begin
       if (job_valid && job_ready) ozp_fault_event(EV_JOB, int'(job_ctx), int'(job_tag), 0);
       if (ld_rsp_valid) ozp_fault_event(EV_LOAD, int'(ld_rsp_ctx), 0, 0);
@@ -163,6 +180,19 @@ module ozp_fault_inject #(
       if (ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 1, 0, 0);
       if (ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 2, 0, 0);
       if (ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.expired_reg) ozp_fault_event(EV_EXPIRE, 3, 0, 0);
+      // Watchdog count in the first cycle of each expiry (arg2 2), and at each
+      // release and in the three cycles before it (arg2 1, 3, 4 and 5)
+      for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
+        if (wd_expired[ctx] && !wd_expired_seen[ctx]) ozp_fault_event(EV_WD_COUNT, ctx, int'(wd_count[ctx]), 2);
+        if (wd_released[ctx]) begin
+          ozp_fault_event(EV_WD_COUNT, ctx, int'(wd_count[ctx]), 1);
+          ozp_fault_event(EV_WD_COUNT, ctx, int'(wd_count_past[ctx][30:0]), 3);
+          ozp_fault_event(EV_WD_COUNT, ctx, int'(wd_count_past[ctx][61:31]), 4);
+          ozp_fault_event(EV_WD_COUNT, ctx, int'(wd_count_past[ctx][92:62]), 5);
+        end
+        wd_count_past[ctx] <= {wd_count_past[ctx][61:0], wd_count[ctx]};
+      end
+      wd_expired_seen <= wd_expired;
       if (init_done && !init_done_seen) begin
         init_done_seen <= 1'b1;
         ozp_fault_event(EV_INIT, 0, 0, 0);

@@ -77,6 +77,7 @@ enum EventKind : int {
   EV_ALU_DET = 9,
   EV_VERIFY = 10,
   EV_EXPIRE = 11,
+  EV_WD_COUNT = 12,  // arg1 the watchdog count, arg2 2 at an expiry, 1 at a release and 3 to 5 before it
 };
 enum DetCode : int { DET_RESIDUE = 1, DET_RANGE = 2, DET_LENGTH = 3 };
 
@@ -437,8 +438,9 @@ BenchOptions options(const Case& c) {
 const char* event_name(int kind) {
   static const char* names[] = {"job",          "detection", "double-bit error", "first AR",
                                 "load done",    "flush",     "stop, cycles",     "init done",
-                                "slot_free",    "ALU detection", "verify mismatch", "watchdog expiry"};
-  return kind >= 0 && kind < 12 ? names[kind] : "?";
+                                "slot_free",    "ALU detection", "verify mismatch", "watchdog expiry",
+                                "watchdog count"};
+  return kind >= 0 && kind < 13 ? names[kind] : "?";
 }
 
 // events=1 in a case line prints every observed event
@@ -2284,17 +2286,45 @@ unsigned test_load_meets(const Case& c) {
 
 // With WD_ALLOW at 0 the exponent read of a MODEXP is held so long that the
 // watchdog count reaches its bound close to the cycle in which the result's
-// first AW rises (st_released). `hold` sets that read's delay, and `aim` the
-// wanted cycle of the expiry from that AW, so that a change of the job's
-// timing shows as a failure instead of a case that no longer meets the
-// release. The interface leaves free which side of the release the expiry
-// falls on. Before it, the job is stopped and retried (OK with RETRIED, or
-// in the second attempt FAULT_WATCHDOG and no result). After it, nothing is
-// acted on (OK, the result written once). With attempts=2 the first attempt
-// meets an expiry during its load, and `retry_hold` delays the retry's read.
-unsigned test_release_meets(const Case& c) {
-  Bench bench(options(c));
-  HubScope scope(bench);
+// first AW rises (st_released). `aim` is the wanted cycle of the expiry from
+// st_released. The interface leaves free which side of the release the expiry
+// falls on. Before it, the job is stopped and retried (OK with RETRIED, or in
+// the second attempt FAULT_WATCHDOG and no result). After it, nothing is acted
+// on (OK, the result written once). With attempts=2 the first attempt meets
+// an expiry during its load, and the hold applies to the retry's read.
+//
+// The hold is found by two reference runs of the same job. One holds the read
+// past the bound and gives the watchdog count in the first cycle of the
+// expiry, so the count one less ends the cycle before an expiry. The other
+// holds it kHoldProbe cycles and gives the cycle of the release and the counts
+// just before it. Every held cycle is counted, and the job's later waits for
+// a slot or the ALU, which the watchdog does not count, stay the same, so a
+// longer hold moves the release and those counts cycle for cycle. The count
+// need not run in the release cycle itself. The target run checks that the
+// release came where this puts it.
+
+const uint64_t kHoldProbe = 4000;
+
+struct MeetRun {
+  int id = -1;
+  uint64_t bound = 0;
+  uint64_t first_hold = 0;
+  uint64_t first_ar = 0;                 // by the memory's count
+  uint64_t release = 0;                  // first result AW from the first AR, 0 when none
+  uint64_t released = 0;                 // st_released from the first AR by the bound module, 0 when none
+  std::vector<uint64_t> expiries;        // from the first AR
+  std::vector<uint64_t> expiry_counts;   // watchdog count in the first cycle of each expiry
+  std::array<uint64_t, 4> release_counts{};  // watchdog count at the release and 1 to 3 cycles before
+  std::vector<uint8_t> result_before;
+  Counters before;
+  bool ran = false;
+};
+
+// Runs the meeting job with its last attempt's exponent read held `hold`
+// cycles (past its watchdog bound when past_bound is set), until it
+// completes, or with past_bound until that attempt's expiry.
+MeetRun run_meet(const Case& c, Bench& bench, uint64_t hold, const std::string& role, bool past_bound) {
+  MeetRun run;
   bench.reset(8);
   setup_rings(bench, 1, 0);
   bench.reg_write(R_WD_ALLOW, 0);
@@ -2303,81 +2333,172 @@ unsigned test_release_meets(const Case& c) {
   std::mt19937_64& rng = bench.rng();
   const unsigned s = unsigned(c.get("s", 2));
   const unsigned attempts = unsigned(c.get("attempts", 1));
-  const long aim = c.get("aim", 0);
 
   JobSpec spec = modexp_spec(rng, s, unsigned(c.get("w", 2)), unsigned(c.get("xbits", 16)));
   Descriptor d = build(bench, placer, spec, kTargetTag);
-  const uint64_t bound = watchdog_bound(d);
+  run.bound = watchdog_bound(d);
+  if (past_bound) hold = run.bound + 20000;
   const uint64_t x_addr = d.ptr(D_PTR_X), x_length = (spec.x_bits + 7) / 8;
-  const uint64_t hold = uint64_t(c.get("hold", 0));
-  const uint64_t first_hold = attempts > 1 ? bound + 20000 : hold;
-  bench.mem().add_read_delay({x_addr, x_addr + x_length, first_hold, 1u});
-  const int id = bench.add_job(0, d, c.name + " target");
-  Job& job = bench.jobs()[id];
+  run.first_hold = attempts > 1 ? run.bound + 20000 : hold;
+  bench.mem().add_read_delay({x_addr, x_addr + x_length, run.first_hold, 1u});
+  run.id = bench.add_job(0, d, c.name + " " + role);
+  Job& job = bench.jobs()[run.id];
   job.flags_either = attempts == 1;
   if (attempts > 1) job.expected_flags = 1;
-  const std::vector<uint8_t> result_before = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
+  run.result_before = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
 
   std::vector<uint64_t> expiries;
   uint64_t first_ar_event = 0;
   hub.on_event = [&](const Event& e) {
     if (e.kind == EV_EXPIRE && (expiries.empty() || e.cycle > expiries.back() + 1)) expiries.push_back(e.cycle);
     if (e.kind == EV_AR && !first_ar_event) first_ar_event = e.cycle;
-  };
-  Counters before = read_counters(bench);
-  if (attempts > 1) {
-    if (!bench.run_until([&] { return !expiries.empty(); }, 3 * first_hold)) {
-      bench.fail("no watchdog expiry in the first attempt's load");
-      return finish(bench, false);
+    if (e.kind == EV_WD_COUNT && e.arg2 == 1) {
+      run.release_counts[0] = uint64_t(e.arg1);
+      run.released = e.cycle;
     }
-    bench.mem().add_read_delay({x_addr, x_addr + x_length, uint64_t(c.get("retry_hold", 0)), 1u});
+    if (e.kind == EV_WD_COUNT && e.arg2 >= 3) run.release_counts[e.arg2 - 2] = uint64_t(e.arg1);
+    if (e.kind == EV_WD_COUNT && e.arg2 == 2) run.expiry_counts.push_back(uint64_t(e.arg1));
+  };
+  run.before = read_counters(bench);
+  bool ran = true;
+  if (attempts > 1) {
+    ran = bench.run_until([&] { return !expiries.empty(); }, 3 * run.first_hold);
+    if (!ran) bench.fail("no watchdog expiry in the first attempt's load");
+    else bench.mem().add_read_delay({x_addr, x_addr + x_length, hold, 1u});
   }
 
   // A second attempt whose expiry comes before its release ends with
   // FAULT_WATCHDOG and no result. Once that expiry is seen with no result AW
-  // yet, either status is taken, and the result bytes are judged below.
-  const uint64_t limit = 4 * bound + 3 * first_hold + 100000;
-  bool ran = bench.run_until([&] { return expiries.size() >= attempts || job.result_started || job.completed; }, limit);
+  // yet, either status is taken, and the result bytes are judged later.
+  const uint64_t limit = 4 * run.bound + 3 * std::max(run.first_hold, hold) + 100000;
+  ran = ran && bench.run_until([&] { return expiries.size() >= attempts || job.result_started || job.completed; }, limit);
   if (ran && attempts > 1 && !job.result_started && !job.completed) {
     job.expect.status = ST_FAULT_WATCHDOG;
     job.alternative_status = ST_OK;
   }
-  ran = ran && bench.run_until([&] { return job.completed; }, limit);
-  if (!ran) bench.fail("the target never completed");
+  if (!past_bound) {
+    ran = ran && bench.run_until([&] { return job.completed; }, limit);
+    if (!ran) bench.fail("the " + role + " never completed");
+  }
+
+  // The bound module and the memory number cycles apart, so both counts are
+  // taken from the first descriptor AR, which both see. The aim is judged on
+  // the bound module's count alone, where st_released and the expiry are
+  // sampled by the same clock edge.
+  run.first_ar = job.fetch_cycle - job.fetch_wait;
+  for (uint64_t cycle : expiries) run.expiries.push_back(cycle - first_ar_event);
+  if (run.released) run.released -= first_ar_event;
+  if (job.result_started) run.release = job.result_aw_cycle - run.first_ar;
+  run.ran = ran;
+  printf("    %s: exponent read held %llu cycles, expiries at", role.c_str(),
+         (unsigned long long)(attempts > 1 ? hold : run.first_hold));
+  for (uint64_t cycle : run.expiries) printf(" %llu", (unsigned long long)cycle);
+  if (run.released) printf(", st_released at %llu", (unsigned long long)run.released);
+  if (run.release)
+    printf(", first result AW at %llu with counts %llu %llu %llu %llu back to 3 cycles before",
+           (unsigned long long)run.release, (unsigned long long)run.release_counts[0],
+           (unsigned long long)run.release_counts[1], (unsigned long long)run.release_counts[2],
+           (unsigned long long)run.release_counts[3]);
+  printf(" from the first descriptor AR at %llu\n", (unsigned long long)run.first_ar);
+  return run;
+}
+
+unsigned test_release_meets(const Case& c) {
+  const unsigned attempts = unsigned(c.get("attempts", 1));
+  const long aim = c.get("aim", 0);
+
+  // REFERENCE RUNS
+  uint64_t count_at_expiry = 0, probe_release = 0, probe_released = 0, count_at_release = 0;
+  {
+    Bench bench(options(c));
+    HubScope scope(bench);
+    MeetRun late = run_meet(c, bench, 0, "expiry reference", true);
+    if (!late.ran || late.expiry_counts.size() < attempts) {
+      printf("    expiry reference: no expiry in attempt %u\n", attempts);
+      return 1;
+    }
+    count_at_expiry = late.expiry_counts[attempts - 1];
+    printf("    expiry reference: count %llu in the first cycle of the expiry\n", (unsigned long long)count_at_expiry);
+  }
+  {
+    Bench bench(options(c));
+    HubScope scope(bench);
+    MeetRun probe = run_meet(c, bench, kHoldProbe, "release reference", false);
+    const Job& job = bench.jobs()[probe.id];
+    if (!probe.ran || bench.error_count() || job.record.status != ST_OK || probe.expiries.size() >= attempts ||
+        !probe.release) {
+      printf("    release reference failed\n");
+      return 1;
+    }
+    probe_release = probe.release;
+    probe_released = probe.released;
+    // counts in the cycle before the aimed expiry and in the cycle before that
+    const long back = 1 - aim;
+    if (aim > 0 || aim < -1) {
+      printf("    aim must be 0 or -1\n");
+      return 1;
+    }
+    count_at_release = probe.release_counts[back];
+    if (probe.release_counts[back + 1] + 1 != count_at_release) {
+      printf("    the watchdog does not count in the cycle %ld before the release, so no hold meets aim %ld\n", back,
+             aim);
+      return 1;
+    }
+  }
+  if (count_at_expiry <= count_at_release + 1) {
+    printf("    the release reference's count %llu is already at the expiry's %llu\n", (unsigned long long)count_at_release,
+           (unsigned long long)count_at_expiry);
+    return 1;
+  }
+  const uint64_t hold = kHoldProbe + (count_at_expiry - 1 - count_at_release);
+  const uint64_t release_aim = probe_release + (hold - kHoldProbe);
+  const uint64_t released_aim = probe_released + (hold - kHoldProbe);
+
+  // TARGET RUN
+  Bench bench(options(c));
+  HubScope scope(bench);
+  MeetRun run = run_meet(c, bench, hold, "target", false);
+  Job& job = bench.jobs()[run.id];
+  bool ran = run.ran;
   report_job(job);
-  // The bound module and the memory number cycles apart, so the expiry is
-  // moved onto the memory's count by the first descriptor AR, which both see.
-  const uint64_t release = job.result_aw_cycle;
-  const int64_t skew = int64_t(job.fetch_cycle - job.fetch_wait) - int64_t(first_ar_event);
-  for (uint64_t& cycle : expiries) cycle = uint64_t(int64_t(cycle) + skew);
-  const uint64_t last_expiry = expiries.empty() ? 0 : expiries.back();
-  printf("    first descriptor AR at cycle %llu by the memory, %lld cycles from the bound module's count\n",
-         (unsigned long long)(job.fetch_cycle - job.fetch_wait), (long long)skew);
-  printf("    watchdog bound %llu, first read held %llu cycles, expiries at", (unsigned long long)bound,
-         (unsigned long long)first_hold);
-  for (uint64_t cycle : expiries) printf(" %llu", (unsigned long long)cycle);
-  printf(", first result AW at %llu\n", (unsigned long long)release);
-  if (expiries.size() < attempts) bench.fail("no watchdog expiry near the release");
-  else if (!job.result_started) {
+  printf("    watchdog bound %llu, exponent read held %llu cycles to put st_released at %llu\n",
+         (unsigned long long)run.bound, (unsigned long long)hold, (unsigned long long)released_aim);
+
+  // The expiry must meet the release as aimed. A release that went ahead in
+  // the aimed attempt must fall on the reference's cycle moved by the extra
+  // hold. An expiry before it stops that attempt, so any result comes later.
+  const uint64_t last_expiry = run.expiries.empty() ? 0 : run.expiries.back();
+  if (run.expiries.size() < attempts) {
+    bench.fail("no watchdog expiry near the release");
+  } else if (long(last_expiry) - long(released_aim) != aim) {
+    bench.fail("the last expiry came " + std::to_string(long(last_expiry) - long(released_aim)) +
+               " cycles from the aimed st_released, not " + std::to_string(aim));
+  }
+  if (!job.result_started) {
     printf("    no result written\n");
-  } else if (long(last_expiry) - long(release) != aim) {
-    bench.fail("the last expiry came " + std::to_string(long(last_expiry) - long(release)) +
-               " cycles from the first result AW, not " + std::to_string(aim) + ", so hold no longer meets the release");
+  } else if (aim < 0) {
+    if (run.released <= released_aim) bench.fail("st_released at " + std::to_string(run.released) + " after an expiry before it");
+  } else if (run.release != release_aim || run.released != released_aim) {
+    bench.fail("st_released at " + std::to_string(run.released) + " and first result AW at " +
+               std::to_string(run.release) + ", not at the aimed " + std::to_string(released_aim) + " and " +
+               std::to_string(release_aim) + ", so the hold did not move the release cycle for cycle");
   }
 
   // Both sides of the release are right, each with its own counts.
+  const Counters& before = run.before;
   Counters after = read_counters(bench);
   printf("    counters %s\n", counter_text(after).c_str());
   const uint32_t expiry_count = after.get(uint32_t(R_CNT_WDOG)) - before.get(uint32_t(R_CNT_WDOG));
   const uint32_t retry = after.get(R_CNT_RETRY) - before.get(R_CNT_RETRY);
   const bool retried = job.completed && (job.record.flags & 1);
-  const std::vector<uint8_t> result_after = bench.mem().read_bytes(d.ptr(D_PTR_RESULT), 8ull * s);
+  const unsigned s = unsigned(c.get("s", 2));
+  const std::vector<uint8_t> result_after = bench.mem().read_bytes(job.desc.ptr(D_PTR_RESULT), 8ull * s);
   if (job.completed) {
     const bool ok = job.record.status == ST_OK;
     if (!ok && !(attempts > 1 && job.record.status == ST_FAULT_WATCHDOG))
       bench.fail(std::string("completion ") + status_name(job.record.status) + ", expected OK" +
                  (attempts > 1 ? " or FAULT_WATCHDOG" : ""));
-    if (!ok && result_after != result_before) bench.fail("result bytes written for a job that ended with a fault");
+    if (!ok && result_after != run.result_before) bench.fail("result bytes written for a job that ended with a fault");
     if (ok && result_after != job.expect.result) bench.fail("result memory does not hold the model's result");
     if (bool(retry) != retried)
       bench.fail("CNT_RETRY rose by " + std::to_string(retry) + " against RETRIED " + std::to_string(retried));
