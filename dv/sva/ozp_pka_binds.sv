@@ -117,3 +117,26 @@ bind ozp_ram_2p ozp_ram_2p_chk #(
     .rd_addr(rd_addr),
     .rd_data(rd_data)
 );
+
+// RING MANAGER
+bind ozp_ring_mgr ozp_ring_live_chk u_ring_live_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .desc_req_valid (desc_req_valid),
+    .desc_req_ready (desc_req_ready),
+    .desc_rsp_valid (desc_rsp_valid),
+    .job_valid      (job_valid),
+    .job_ready      (job_ready),
+    .job_ctx        (job_ctx),
+    .done_valid     (done_valid),
+    .done_ready     (done_ready),
+    .done_ctx       (done_ctx),
+    .cpl_req_valid  (cpl_req_valid),
+    .cpl_req_ready  (cpl_req_ready),
+    .cpl_rsp_valid  (cpl_rsp_valid),
+    .ring_reset     (ring_reset),
+    .ring_busy      (ring_busy),
+    .ring_reset_done(ring_reset_done),
+    .fetch_ring     (fetch_ring_reg),
+    .cpl_ring       (cpl_ring_reg)
+);

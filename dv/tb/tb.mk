@@ -1,5 +1,7 @@
 TB_DIR        := dv/tb
-TB_BUILD      := $(BUILD)/tb
+# TB_NUM_PE=2 builds and runs the top level at the layout build's array size, in its own folder
+TB_NUM_PE     ?= 8
+TB_BUILD      := $(BUILD)/tb$(if $(filter-out 8,$(TB_NUM_PE)),_pe$(TB_NUM_PE))
 TB_OBJ        := $(TB_BUILD)/obj
 TB_SIM        := $(TB_OBJ)/Vozp_pka
 TB_SELFTEST   := $(TB_BUILD)/selftest
@@ -27,12 +29,13 @@ TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv \
                  ozp_opstore_chk.sv ozp_opstore_bank_chk.sv ozp_aux_alu_sva.sv ozp_fault_mgr_sva.sv \
                  ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv ozp_ram_2p_chk.sv \
-                 ozp_mont_check_sva.sv \
+                 ozp_mont_check_sva.sv ozp_ring_live_chk.sv \
                  ozp_fault_inject.sv ozp_pka_binds.sv ozp_opstore_binds.sv
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.
 TB_VFLAGS      = --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
+                 $(if $(filter-out 8,$(TB_NUM_PE)),-GNUM_PE=$(TB_NUM_PE)) \
                  --x-assign unique --x-initial unique --build-jobs 2 --output-groups $(TB_GROUPS) \
                  -Wno-fatal -Mdir $(TB_OBJ) -CFLAGS "-std=c++17 -Wall -Wextra -I$(CURDIR)/$(TB_DIR)" \
                  -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW) \
@@ -63,4 +66,4 @@ test-top:
 	python3 scripts/case_run.py --jobs $(TB_JOBS) --known dv/tests/known_failures.list \
 	  --times $(TB_BUILD)/case_times --order dv/tests/cases/case_times.list \
 	  $(if $(TB_ONLY),--only $(TB_ONLY)) $(TB_CASE_ARGS) \
-	  --sim "$(TB_SIM) +verilator+rand+reset+2 $(TB_RUN_ARGS)" $(TB_CASES)
+	  --sim "$(TB_SIM) +verilator+rand+reset+2 +num_pe=$(TB_NUM_PE) $(TB_RUN_ARGS)" $(TB_CASES)
