@@ -14,7 +14,10 @@ Top level
 
 The CI set is ``dv/tests/cases/ci.list`` (``make test-top``) and the regression
 adds ``dv/tests/cases/full.list`` (``make test-top TOP_SET=full``). Seeds have
-names, and a case line gives its test, seed and arguments.
+names, and a case line gives its test, seed and arguments. The CI set keeps at
+least one case of every group below and every fault case. A longer case whose
+group the CI set already covers with a shorter one is in the full list, which
+runs before a release.
 
 .. list-table::
    :header-rows: 1
@@ -843,6 +846,9 @@ closes it. ``run.sh`` prints each proof's time and fails on anything else.
    * - ``ring_order``
      - with rings 0 and 1 of four entries in use, software moving its pointers by at most one entry a cycle and every response arbitrary in time, each ring fetches in order, has at most one job open, and completes each fetched descriptor once with its index, in submission order
      - ABC PDR, unbounded
+   * - ``ring_live``
+     - with rings 0 and 1 of four entries in use and pointers, commands, responses and the sequencer free in time, every fetched descriptor ends in exactly one completion record unless a ring reset drops it, and the manager holds it for at most 12 cycles of its own
+     - Yices k-induction, depth 4, unbounded
 
 Completion within the watchdog bound
 ------------------------------------
@@ -899,12 +905,40 @@ Every descriptor completes once
 
 ``ring_order`` shows that a fetched descriptor completes at most once, and
 only after its fetch. A completion index one too high, on a copy of
-``ozp_ring_mgr``, fails it 10 cycles after reset. That a descriptor completes
-at all is not proved. A harness that
-adds bounded responses of the bus, the DMA and the sequencer, and a job done
-within a few cycles of its hand-off, did not close under ABC PDR within 20
-minutes, so it is not in ``make formal``. The top-level scoreboard reports
-every descriptor left without a completion record when a case ends.
+``ozp_ring_mgr``, fails it 10 cycles after reset.
+
+``ring_live`` shows that the record comes. We assume no bound on the
+neighbours. Instead the harness counts the cycles in which the manager alone
+holds a fetched descriptor. A cycle does not count while the descriptor read,
+the job hand-off, the job in the sequencer or a completion write of any ring
+waits on the outside. With R rings in use the count stays at or below
+7 + 5 (R − 1):
+
+* one cycle for the job hand-off and one for the done stage;
+* four for the descriptor's own record up to its AW request, and one spare;
+* five for each record of another ring ahead of it, and the completion
+  engine's round robin lets at most R − 1 go first.
+
+Every wait on the outside ends, because the bus answers and the fault manager
+ends each job within its watchdog bounds (``fault_ctx_live``), so every
+fetched descriptor gets its record. Software may write CMD.ABORT and CMD.RESET
+at any time. A descriptor whose ring has seen CMD.RESET since it left rest is
+marked dropped, and from then on only a second record is an error. A ring that
+reaches RESET_DONE with an open descriptor must have seen the reset.
+
+Helper invariants tie the scoreboard to the manager's ring, fetch and
+completion states, its context owners and its address registers, and cap the
+count in each state by the own cycles still ahead, so the induction closes at
+depth 4 in about 10 s. Two faults on copies of ``ozp_ring_mgr`` make the proof
+fail, and a bounded run from reset reaches each: a done ignored for rings of
+the high class (10 cycles), and a completion engine that passes over ring 0
+while ring 1 also waits (23 cycles). With the limit lowered to 9, a bounded
+run finds a descriptor held 10 own cycles, 23 cycles after reset.
+
+The bound checker ``ozp_ring_live_chk`` runs the same properties as concurrent
+SVA in every top-level case, for all eight rings (a limit of 42). It tells the
+rings apart by the engines' ring registers, where the harness uses the
+addresses.
 
 Assertions in simulation
 ------------------------
