@@ -26,6 +26,21 @@ def case_names(paths):
     return names
 
 
+def plan(order, times, jobs):
+    # Each process takes the next case in order as soon as it is free, as the pool does
+    unknown = [name for name in order if name not in times]
+    free_at = [0.0] * max(1, jobs)
+    for name in order:
+        slot = free_at.index(min(free_at))
+        free_at[slot] += times.get(name, 0.0)
+    total = sum(times.get(name, 0.0) for name in order)
+    print(f"plan: {len(order)} cases, {total:.0f} s in all, {max(free_at):.0f} s on {jobs} processes")
+    if unknown:
+        print(f"plan: no time for {len(unknown)} cases: " + ", ".join(unknown))
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True, help="simulator command and its plus arguments")
@@ -36,6 +51,8 @@ def main():
                         help="start no further case once one has failed")
     parser.add_argument("--times", help="file of case run times, read for the order and rewritten")
     parser.add_argument("--order", help="file of case run times, read for the order when --times is absent")
+    parser.add_argument("--plan", action="store_true",
+                        help="print the wall time that the times give for --jobs processes, and run nothing")
     parser.add_argument("lists", nargs="+")
     args = parser.parse_args()
 
@@ -59,6 +76,9 @@ def main():
             if len(fields) == 2:
                 times[fields[0]] = float(fields[1])
     order = sorted(names, key=lambda name: -times.get(name, float("inf")))
+
+    if args.plan:
+        return plan(order, times, args.jobs)
 
     command = shlex.split(args.sim)
     failed_once = []
