@@ -767,6 +767,12 @@ is built from flops. Anything larger is built from ASAP7 macros, because the
 layout flow refuses a flop memory above 4,096 bits. A larger shape that has no
 macro mapping stops elaboration in Verilator, slang and Yosys.
 
+The rule covers memories that are read by address. The DMA's result staging
+buffer is the one store of more than 4,096 bits that stays as flops (64 words
+of 72 bits with their SECDED codes, 4,608 bits). It is a shift register that
+is read only at its head, so it has no read multiplexer, and no macro can
+shift its words.
+
 .. list-table::
    :header-rows: 1
 
@@ -842,10 +848,8 @@ covers the old-word rule, the hold, and the address range.
      - 2
 
 This is 16 ``fakeram7_2048x39`` and 30 ``fakeregfile_128x64`` macros. The DMA
-result staging buffer and every FIFO stay as flops. The staging buffer is a
-shift register drained from its head, so it cannot sit in a macro, and it holds
-64 words of 72 bits (4,608 bits) since every word keeps its SECDED code. Every
-FIFO is 4,096 bits or fewer.
+result staging buffer and every FIFO stay as flops. Every FIFO is 4,096 bits or
+fewer.
 
 Montgomery array
 ================
