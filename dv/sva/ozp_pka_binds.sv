@@ -83,6 +83,8 @@ bind ozp_mont_array ozp_array_chk u_array_chk (
 bind ozp_mont_check ozp_mont_check_sva u_mont_check_sva (.*);
 
 // FAULT INJECTION
+// Its points name elements 0 to 7, so the NUM_PE 2 test build leaves it out.
+`ifndef OZP_TB_NO_FAULT_INJECT
 bind ozp_pka ozp_fault_inject u_fault_inject (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -102,6 +104,7 @@ bind ozp_pka ozp_fault_inject u_fault_inject (
     .init_done    (init_done),
     .m_axi_arvalid(m_axi_arvalid)
 );
+`endif
 
 // TWO-PORT RAMS
 bind ozp_ram_2p ozp_ram_2p_chk #(

@@ -8,7 +8,10 @@
 #include <string>
 #include <vector>
 
+// The NUM_PE 2 test build has no fault injection module, so no DPI header
+#if __has_include("Vozp_pka__Dpi.h")
 #include "Vozp_pka__Dpi.h"
+#endif
 #include "bench.h"
 #include "cases.h"
 #include "keys.h"

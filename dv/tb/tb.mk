@@ -1,5 +1,6 @@
 TB_DIR        := dv/tb
-# TB_NUM_PE=2 builds and runs the top level at the layout build's array size, in its own folder
+# TB_NUM_PE=2 builds and runs the top level at the layout build's array size, in its own
+# folder and without fault injection
 TB_NUM_PE     ?= 8
 TB_BUILD      := $(BUILD)/tb$(if $(filter-out 8,$(TB_NUM_PE)),_pe$(TB_NUM_PE))
 TB_OBJ        := $(TB_BUILD)/obj
@@ -31,11 +32,14 @@ TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.
                  ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv ozp_ram_2p_chk.sv \
                  ozp_mont_check_sva.sv ozp_ring_live_chk.sv \
                  ozp_fault_inject.sv ozp_pka_binds.sv ozp_opstore_binds.sv
+ifneq ($(TB_NUM_PE),8)
+TB_SVA_NAMES  := $(filter-out ozp_fault_inject.sv,$(TB_SVA_NAMES))
+endif
 TB_SVA        := $(addprefix dv/sva/,$(TB_SVA_NAMES))
 
 # RTL warnings are judged by make lint, so they do not stop the test build.
 TB_VFLAGS      = --cc --exe --build --top-module ozp_pka -f $(RTL_F) --assert -O2 \
-                 $(if $(filter-out 8,$(TB_NUM_PE)),-GNUM_PE=$(TB_NUM_PE)) \
+                 $(if $(filter-out 8,$(TB_NUM_PE)),-GNUM_PE=$(TB_NUM_PE) +define+OZP_TB_NO_FAULT_INJECT) \
                  --x-assign unique --x-initial unique --build-jobs 2 --output-groups $(TB_GROUPS) \
                  -Wno-fatal -Mdir $(TB_OBJ) -CFLAGS "-std=c++17 -Wall -Wextra -I$(CURDIR)/$(TB_DIR)" \
                  -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW) \

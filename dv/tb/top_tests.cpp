@@ -242,7 +242,7 @@ void check_busy(Bench& bench, uint32_t before) {
 
 // Array size of the model under test, given by make as +num_pe=
 unsigned build_num_pe(const Case& c) {
-  const std::string match = Verilated::commandArgsPlusMatch("num_pe=");
+  const std::string match = Verilated::defaultContextp()->commandArgsPlusMatch("num_pe=");
   if (!match.empty()) return unsigned(std::stoul(match.substr(std::strlen("+num_pe="))));
   return unsigned(c.get("num_pe", 8));
 }
@@ -257,12 +257,13 @@ unsigned test_registers(const Case& c) {
   uint32_t first_status = bench.reg_read(R_STATUS);
   if (first_status & 2) bench.fail("INIT_DONE set right after reset, before the scrub");
   expect(R_ID, 0x4f5a5031, "ID");
-  expect(R_CONFIG, 8 | (4 << 8) | (uint32_t(c.get("num_pe", 8)) << 16), "CONFIG");
+  const uint32_t num_pe = build_num_pe(c);
+  expect(R_CONFIG, 8 | (4 << 8) | (num_pe << 16), "CONFIG");
   expect(R_CTRL, 0, "CTRL");
   expect(R_INT_STATUS, 0, "INT_STATUS");
   expect(R_INT_ENABLE, 0, "INT_ENABLE");
   expect(R_WD_ALLOW, 256, "WD_ALLOW");
-  const uint32_t version = (1u << 24) | (0u << 16) | (8u << 12) | (4u << 8) | uint32_t(c.get("num_pe", 8));
+  const uint32_t version = (1u << 24) | (0u << 16) | (8u << 12) | (4u << 8) | num_pe;
   expect(R_VERSION, version, "VERSION");
   for (uint32_t addr = R_CNT_FIRST; addr <= R_CNT_LAST; addr += 4) expect(addr, 0, "fault counter");
   expect(0x04c, 0, "unmapped 0x04c");
