@@ -467,7 +467,7 @@ RETRIED, and CNT_RETRY counts it.
      - the read of X held for more than two watchdog bounds after the expiry
      - OK with RETRIED, CNT_WDOG 1, CNT_RETRY 1
    * - ``fault_release_same_cycle``, ``fault_release_cycle_before``
-     - the read of X held so that the watchdog expires in the cycle of the first result AW, or one cycle before it, in the first attempt. The hold comes from two reference runs of the same job (the watchdog count at an expiry, and the count and cycle of the release with a shorter hold), and the case fails when the expiry or the release misses its aimed cycle
+     - the read of X held so that the first cycle of the watchdog expiry is the cycle of ``st_released`` (the bound module samples both at one clock edge, and the memory model sees the AW a cycle later), or one cycle before it, in the first attempt. The hold comes from two reference runs of the same job (the watchdog count at an expiry, and the cycle of the release and the counts before it with a shorter hold), and the case fails when the expiry or the release misses its aimed cycle
      - OK with the model's result written once, either not retried with CNT_WDOG 0 or 1, or RETRIED with CNT_WDOG 1 and CNT_RETRY 1
    * - ``fault_release_same_cycle_retry``, ``fault_release_cycle_before_retry``
      - the same in the second attempt, after an expiry in the first attempt's load
