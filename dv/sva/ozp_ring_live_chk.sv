@@ -1,4 +1,4 @@
-// Bound checker for ozp_ring_mgr: every fetched descriptor ends in one completion record.
+// Bound checker that every descriptor fetched by ozp_ring_mgr ends in one completion record.
 `include "ozp_defs.vh"
 
 module ozp_ring_live_chk (
