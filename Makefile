@@ -18,6 +18,7 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 .PHONY: all lint elab test help synth synth-unit mutants mutant-runs equiv formal
+.PHONY: pnr
 
 all: lint elab test
 
@@ -32,6 +33,9 @@ help:
 	@echo "make mutant-runs   the same without make equiv"
 	@echo "make equiv   prove the mutants marked equivalent"
 	@echo "make formal  SymbiYosys proofs in dv/formal"
+	@echo "make pnr UNIT=ozp_fault_mgr   OpenROAD flow on ASAP7 for one unit, then the report check"
+	@echo "make pnr     the same for every unit in turn, the array at NUM_PE 2"
+	@echo "make gate    the NUM_PE 2 netlist in Icarus, reset from X and one MODEXP and CRT job"
 
 # LINT
 lint:
@@ -60,6 +64,19 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give the unit top as UNIT=<module>"; exit 1; }
 	SYNTH_DIR=$(BUILD)/synth syn/synth.sh $(UNIT)
 
+# LAYOUT
+# Every unit is a design of its own, from one config.mk and SDC. Units run one
+# after another, because a layout of 60,000 cells takes about 18 GB.
+FLOW_HOME   ?= /opt/orfs/flow
+PNR_UNITS   := ozp_fault_mgr ozp_regs ozp_opstore ozp_ring_mgr ozp_dma ozp_aux_alu ozp_exp_seq ozp_mont_array
+PNR_THREADS ?= 3
+PNR_WORK    := $(abspath $(BUILD))/pnr
+UNIT        ?= $(PNR_UNITS)
+pnr:
+	@for unit in $(UNIT); do \
+	  FLOW_HOME=$(FLOW_HOME) syn/pnr/run.sh $$unit $(PNR_WORK) $(PNR_THREADS) || exit 1; \
+	done
+
 # FORMAL
 formal:
 	BUILD=$(BUILD) dv/formal/run.sh
@@ -85,6 +102,7 @@ equiv:
 -include dv/faults/faults.mk
 -include dv/tb/regress.mk
 -include dv/cov/cov.mk
+-include dv/gate/gate.mk
 
 test: $(TEST_TARGETS)
 	@echo "all test targets ran: $(TEST_TARGETS)"
