@@ -25,8 +25,19 @@ const uint64_t kCqBase = 0x0000000100800000ull;
 const uint64_t kDataBase = 0x0000000200000000ull;
 const uint8_t kResultFill = 0xa5;
 
-enum PointClass { CL_ARRAY = 0, CL_ACC, CL_BUFFER, CL_WRAP, CL_STORE, NUM_CLASS };
-const char* const kClassName[NUM_CLASS] = {"array", "accumulator", "slot buffer", "wrap FIFO", "operand store"};
+enum PointClass { CL_ARRAY = 0, CL_ACC, CL_BUFFER, CL_WRAP, CL_STORE, CL_SEQ, CL_DMA, CL_RING, CL_FAULT, NUM_CLASS };
+const char* const kClassName[NUM_CLASS] = {"array",     "accumulator", "slot buffer",  "wrap FIFO",    "operand store",
+                                           "sequencer", "DMA",         "ring manager", "fault manager"};
+
+// The default set is the requirement's figure, the control set is printed apart.
+struct FlipSet {
+  const char* name;
+  int first_class, end_class;
+};
+const FlipSet kDefaultSet = {"default", CL_ARRAY, CL_SEQ};
+const FlipSet kControlSet = {"control", CL_SEQ, NUM_CLASS};
+
+enum PointScope { SC_UNIT = 0, SC_CTX, SC_RING };
 
 enum Outcome { CAUGHT = 0, MASKED, ESCAPED, HUNG, NUM_OUTCOME };
 const char* const kOutcomeName[NUM_OUTCOME] = {"caught", "masked", "escaped", "hung"};
@@ -70,6 +81,9 @@ struct Point {
   int width = 0;
   int depth = 0;
   std::string name;
+  int scope = SC_UNIT;
+  int copy = 0;   // context or ring
+  int row = -1;   // the same register in copy 0
 };
 
 struct FlipState {
@@ -87,6 +101,7 @@ struct FlipState {
 
 static std::mutex g_points_lock;
 static std::vector<Point> g_points;
+static std::vector<std::string> g_point_clashes;
 static thread_local FlipState t_flip;
 static std::atomic<uint64_t> g_cycles{0};
 
@@ -95,8 +110,24 @@ extern "C" void ozp_flip_declare(int point, int point_class, int width, int dept
   if (point < 0) return;
   if (size_t(point) >= g_points.size()) g_points.resize(point + 1);
   // Declared again by every new model, and read without the lock once the golden runs are over
-  if (g_points[point].width > 0) return;
-  g_points[point] = Point{point_class, width, depth, name};
+  if (g_points[point].width > 0) {
+    if (g_points[point].name != name) g_point_clashes.push_back(g_points[point].name + " and " + name);
+    return;
+  }
+  g_points[point].point_class = point_class;
+  g_points[point].width = width;
+  g_points[point].depth = depth;
+  g_points[point].name = name;
+  if (g_points[point].row < 0) g_points[point].row = point;
+}
+
+extern "C" void ozp_flip_scope(int point, int scope, int copy, int row) {
+  std::lock_guard<std::mutex> guard(g_points_lock);
+  if (point < 0) return;
+  if (size_t(point) >= g_points.size()) g_points.resize(point + 1);
+  g_points[point].scope = scope;
+  g_points[point].copy = copy;
+  g_points[point].row = row;
 }
 
 extern "C" int ozp_flip_due(int* bit_index, int* word) {
@@ -130,9 +161,34 @@ class QuietBench : public Bench {
   unsigned quiet_errors() const { return count_; }
   const std::vector<std::string>& messages() const { return messages_; }
 
+  // WRITE ADDRESSES
+  // Every byte the block writes must fall in the job's result or in the
+  // completion slot that ring 0 expects next.
+  void expect_writes(uint64_t result, uint64_t length, uint64_t completion) {
+    result_ = result;
+    length_ = length;
+    completion_ = completion;
+  }
+  void on_aw(uint64_t addr, unsigned beats, uint64_t cycle) override {
+    if (addr >= kCqBase && addr < kCqBase + 16 * 16) completions_++;
+    Bench::on_aw(addr, beats, cycle);
+  }
+  void on_w_byte(uint64_t burst_addr, uint64_t addr, uint8_t value, uint64_t cycle) override {
+    bool in_result = addr >= result_ && addr < result_ + length_;
+    bool in_completion = addr >= completion_ && addr < completion_ + 16;
+    if (!in_result && !in_completion && !stray_++) first_stray_ = addr;
+    Bench::on_w_byte(burst_addr, addr, value, cycle);
+  }
+  unsigned completions() const { return completions_; }
+  unsigned stray_bytes() const { return stray_; }
+  uint64_t first_stray() const { return first_stray_; }
+
  private:
   std::vector<std::string> messages_;
   unsigned count_ = 0;
+  uint64_t result_ = 0, length_ = 0, completion_ = 0;
+  unsigned completions_ = 0, stray_ = 0;
+  uint64_t first_stray_ = 0;
 };
 
 // JOBS
@@ -238,9 +294,41 @@ struct Run {
   bool flip_made = true;  // exactly one flip, held after its release
   unsigned bench_errors = 0;
   std::string first_error;
+  uint64_t done_cycle = 0;      // completion response, or the cycle limit
+  // control set only
+  unsigned completions = 0;     // completion writes to ring 0
+  unsigned stray_bytes = 0;     // bytes written outside the result and the completion slot
+  uint64_t first_stray = 0;
+  bool idle = false;            // STATUS.IDLE at the end
+  std::string record_fault;     // first field of the completion that differs
 };
 
-Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_limit) {
+// The first field of the completion record that the model does not allow, or
+// empty. A fault status stands in for the model's when a detection ended the job.
+std::string check_record(const Job& job) {
+  const Completion& rec = job.record;
+  const uint8_t expected = job.expect.status;
+  const bool fault_status = rec.status >= ST_FAULT_RESIDUE && rec.status <= ST_FAULT_WATCHDOG;
+  char text[160];
+  text[0] = 0;
+  int64_t span = int64_t(job.cpl_aw_cycle - job.fetch_cycle);
+  int64_t tolerance = 32 + std::max(0, int(job.fetch_wait) - 16) + std::max(0, int(job.cpl_wait) - 16);
+  if (rec.tag != job.desc.tag())
+    snprintf(text, sizeof text, "TAG %08x, expected %08x", rec.tag, job.desc.tag());
+  else if (rec.index != job.slot)
+    snprintf(text, sizeof text, "INDEX %u, expected %u", rec.index, job.slot);
+  else if (rec.status != expected && !fault_status)
+    snprintf(text, sizeof text, "STATUS %s, expected %s", status_name(rec.status), status_name(expected));
+  else if ((rec.flags & ~1u) != job.expected_flags)
+    snprintf(text, sizeof text, "FLAGS %02x", rec.flags);
+  else if (rec.reserved != 0)
+    snprintf(text, sizeof text, "reserved word %08x", rec.reserved);
+  else if (std::llabs(int64_t(rec.cycles) - span) > tolerance)
+    snprintf(text, sizeof text, "CYCLES %u against a port span of %lld", rec.cycles, (long long)span);
+  return text;
+}
+
+Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_limit, bool control = false) {
   t_flip = FlipState();
   t_flip.point = flip.point;
   t_flip.cycle = flip.cycle;
@@ -260,9 +348,24 @@ Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_
   bench.enable(true);
   Descriptor d = build(bench, spec);
   int id = bench.add_job(0, d, spec.label);
+  bench.expect_writes(d.ptr(D_PTR_RESULT), 8ull * d.n_words(), kCqBase);
 
   Run run;
+  const uint64_t start = bench.cycle();
   bench.run_until([&] { return bench.jobs()[id].completed; }, cycle_limit);
+  run.done_cycle = bench.cycle();
+
+  // After a completion the control set runs on until STATUS.IDLE, to see a
+  // second completion or a stray write.
+  if (control && !bench.stuck()) {
+    const uint64_t tail_end = std::max(start + cycle_limit, bench.cycle() + 4096);
+    bool completed = bench.jobs()[id].completed;
+    while (!bench.stuck()) {
+      run.idle = (bench.reg_read(R_STATUS) & 1) != 0;
+      if (run.idle || !completed || bench.cycle() >= tail_end) break;
+      bench.run_until([] { return false; }, 256);
+    }
+  }
   const Job& job = bench.jobs()[id];
   run.completed = job.completed;
   run.status = job.record.status;
@@ -290,6 +393,10 @@ Run run_job(const Spec& spec, const Flip& flip, bool checks_off, uint64_t cycle_
     for (unsigned i = 0; i < 7; i++) run.counters[i] = bench.reg_read(R_CNT_FIRST + 4 * i);
   }
   run.bench_errors = bench.quiet_errors();
+  run.completions = bench.completions();
+  run.stray_bytes = bench.stray_bytes();
+  run.first_stray = bench.first_stray();
+  if (job.completed) run.record_fault = check_record(job);
   g_cycles += bench.cycle();
   if (!bench.messages().empty()) run.first_error = bench.messages()[0];
   return run;
@@ -306,6 +413,20 @@ bool detected(const Run& run) {
 
 bool result_good(const Run& run) {
   return run.completed && run.status == ST_OK && run.complete_write && !run.wrong;
+}
+
+// What the control set also counts as an escape, or empty
+std::string control_escape(const Run& run) {
+  char text[160];
+  if (run.stray_bytes) {
+    snprintf(text, sizeof text, "%u bytes written outside the result and the completion slot, the first at 0x%llx",
+             run.stray_bytes, (unsigned long long)run.first_stray);
+    return text;
+  }
+  if (run.completions > 1) return std::to_string(run.completions) + " completions written";
+  if (!run.completed && run.idle) return "completion lost, STATUS.IDLE set";
+  if (!run.record_fault.empty()) return "completion " + run.record_fault;
+  return "";
 }
 
 // CAMPAIGN
@@ -325,13 +446,16 @@ struct Record {
   bool corrected = false;  // corrected ECC counted
   bool bad_rerun = false;  // a detection got through the held-off checks
   bool not_made = false;   // the flip was not made as asked
+  std::string escape;      // control set: why the flip counts as an escape
   Run normal, rerun;
 };
 
 struct Options {
   std::string seed_name = "merlin";
+  FlipSet set = kDefaultSet;
   unsigned flips = 200;
   unsigned jobs = 2;
+  double seconds = 0;  // no new flip is started after this wall time, 0 for none
   unsigned smin = 2;
   unsigned smax = 8;
   unsigned x_bits = 64;
@@ -403,7 +527,7 @@ std::vector<Spec> make_pool(const Options& options) {
 
 Flip choose_flip(std::mt19937_64& rng, const Golden& golden, const std::vector<std::vector<int>>& by_class) {
   Flip flip;
-  int point_class = int(rng() % NUM_CLASS);
+  int point_class = int(rng() % (kDefaultSet.end_class - kDefaultSet.first_class));
   const std::vector<int>& points = by_class[point_class];
   const unsigned length = golden.spec.s + 1;
   if (point_class == CL_STORE) {
@@ -424,11 +548,42 @@ Flip choose_flip(std::mt19937_64& rng, const Golden& golden, const std::vector<s
   return flip;
 }
 
-void classify(Record& record, const Golden& golden) {
+// A register of the job's own context and ring, or of the whole unit. One
+// flip in four into a per-context or per-ring register goes to an idle copy,
+// where a flip can start work that no job asked for.
+Flip choose_control_flip(std::mt19937_64& rng, const Golden& golden, const std::vector<std::vector<int>>& by_class) {
+  Flip flip;
+  const int point_class = kControlSet.first_class + int(rng() % (kControlSet.end_class - kControlSet.first_class));
+  const int ctx = golden.run.ctx < 0 ? 0 : golden.run.ctx;
+  std::vector<int> own, idle;
+  for (int p : by_class[point_class]) {
+    const Point& point = g_points[p];
+    if (point.scope == SC_UNIT || (point.scope == SC_CTX && point.copy == ctx) || (point.scope == SC_RING && point.copy == 0))
+      own.push_back(p);
+  }
+  flip.point = own[rng() % own.size()];
+  if (g_points[flip.point].scope != SC_UNIT && rng() % 4 == 0) {
+    for (int p : by_class[point_class]) {
+      if (p != flip.point && g_points[p].row == g_points[flip.point].row) idle.push_back(p);
+    }
+    if (!idle.empty()) flip.point = idle[rng() % idle.size()];
+  }
+  const Point& point = g_points[flip.point];
+  flip.bit = int(rng() % unsigned(point.width));
+  if (point.depth) flip.word = int(rng() % unsigned(point.depth));
+  uint64_t span = golden.run.done_cycle - golden.run.fetch_cycle;
+  flip.cycle = golden.run.fetch_cycle + rng() % span;
+  return flip;
+}
+
+void classify(Record& record, const Golden& golden, bool control) {
   const Run& normal = record.normal;
   record.corrected = normal.counters[0] != 0;
   bool hung = !normal.completed;
-  if (normal.wrong || (normal.completed && normal.status == ST_OK && !result_good(normal))) {
+  if (control) record.escape = control_escape(normal);
+  if (!record.escape.empty()) {
+    record.outcome = ESCAPED;
+  } else if (normal.wrong || (normal.completed && normal.status == ST_OK && !result_good(normal))) {
     record.outcome = ESCAPED;
   } else if (detected(normal)) {
     record.outcome = CAUGHT;
@@ -471,6 +626,8 @@ std::string seen(const Run& run) {
 
 int campaign(const Options& options) {
   const auto start = std::chrono::steady_clock::now();
+  const FlipSet& set = options.set;
+  const bool control = set.first_class == kControlSet.first_class;
   std::vector<Spec> specs = make_pool(options);
   std::vector<Golden> pool(specs.size());
   unsigned failures = 0;
@@ -490,7 +647,7 @@ int campaign(const Options& options) {
       workers.emplace_back([&] {
         for (unsigned i = next++; i < pool.size(); i = next++) {
           pool[i].spec = specs[i];
-          pool[i].run = run_job(specs[i], Flip(), false, 4000000);
+          pool[i].run = run_job(specs[i], Flip(), false, 4000000, control);
         }
       });
     }
@@ -501,6 +658,10 @@ int campaign(const Options& options) {
     if (!result_good(run) || detected(run) || run.bench_errors || run.ctx < 0 || !run.flip_made) {
       printf("FAIL golden %s: %s, %u bench errors%s%s\n", golden.spec.label.c_str(), seen(run).c_str(),
              run.bench_errors, run.first_error.empty() ? "" : ", first: ", run.first_error.c_str());
+      failures++;
+    } else if (control && (!control_escape(run).empty() || run.completions != 1 || !run.idle)) {
+      printf("FAIL golden %s: %s%s\n", golden.spec.label.c_str(),
+             run.idle ? "" : "STATUS.IDLE clear after the completion ", control_escape(run).c_str());
       failures++;
     }
     uint64_t span = run.end_cycle - run.fetch_cycle;
@@ -527,22 +688,31 @@ int campaign(const Options& options) {
   for (size_t i = 0; i < g_points.size(); i++) {
     if (g_points[i].point_class >= 0 && g_points[i].width > 0) by_class[g_points[i].point_class].push_back(int(i));
   }
-  for (int c = 0; c < NUM_CLASS; c++) {
+  for (int c = set.first_class; c < set.end_class; c++) {
     if (by_class[c].empty()) {
       printf("FAIL no injection point declared in class %s\n", kClassName[c]);
       printf("faults: 0 passed, 1 failed\n");
       return 1;
     }
   }
+  for (const std::string& clash : g_point_clashes) {
+    printf("FAIL one point number declared for %s\n", clash.c_str());
+    failures++;
+  }
+  auto point_named = [](const std::string& name) {
+    for (size_t i = 0; i < g_points.size(); i++) {
+      if (g_points[i].name == name) return int(i);
+    }
+    return -1;
+  };
+
   // INJECTION SELF-TEST
   // The same bit of a register that every row passes through, flipped in
   // every cycle of the first job's span, must be detected or change the
   // result. Otherwise flips do not reach the design.
   for (const char* name : {"pe0.word_reg", "pe0.u_ab.sum_lo_reg", "pe0.high3_reg", "wrap.out_b_reg"}) {
-    int point = -1;
-    for (size_t i = 0; i < g_points.size(); i++) {
-      if (g_points[i].name == name) point = int(i);
-    }
+    if (control) break;
+    int point = point_named(name);
     const Golden& golden = pool[0];
     Flip flip;
     flip.point = point;
@@ -556,14 +726,39 @@ int campaign(const Options& options) {
            counters(run).c_str());
     if (!reached) failures++;
   }
+  // In the control set, one flip of the ring's tag and one of the job's
+  // result pointer, halfway through the first job, must be detected or be
+  // seen as an escape. Otherwise flips or the control checks do not work.
+  const struct {
+    std::string name;
+    int bit;
+  } control_tests[] = {{"ring.ring0.tag_reg", 3},
+                       {"seq.ctx" + std::to_string(std::max(pool[0].run.ctx, 0)) + ".u_job.ptr_result_reg", 20}};
+  for (const auto& test : control_tests) {
+    if (!control) break;
+    const Golden& golden = pool[0];
+    Flip flip;
+    flip.point = point_named(test.name);
+    flip.bit = test.bit;
+    flip.cycle = (golden.run.fetch_cycle + golden.run.done_cycle) / 2;
+    Run run = flip.point < 0 ? Run() : run_job(golden.spec, flip, false, golden.limit, true);
+    bool reached = flip.point >= 0 && run.flip_made && (detected(run) || !control_escape(run).empty());
+    printf("%s self-test: %s bit %d at cycle %llu of %s: %s%s%s\n", reached ? "PASS" : "FAIL", test.name.c_str(),
+           test.bit, (unsigned long long)flip.cycle, golden.spec.label.c_str(),
+           flip.point < 0 ? "no such point" : seen(run).c_str(), control_escape(run).empty() ? "" : ", ",
+           control_escape(run).c_str());
+    if (!reached) failures++;
+  }
   if (failures) {
     printf("faults: 0 passed, %u failed\n", failures);
     return 1;
   }
 
-  printf("seed %s, %u flips, %zu jobs, %zu points (", options.seed_name.c_str(), options.flips, pool.size(),
-         g_points.size());
-  for (int c = 0; c < NUM_CLASS; c++) printf("%s%s %zu", c ? ", " : "", kClassName[c], by_class[c].size());
+  size_t points = 0;
+  for (int c = set.first_class; c < set.end_class; c++) points += by_class[c].size();
+  printf("seed %s, %u flips, %zu jobs, %zu points (", options.seed_name.c_str(), options.flips, pool.size(), points);
+  for (int c = set.first_class; c < set.end_class; c++)
+    printf("%s%s %zu", c > set.first_class ? ", " : "", kClassName[c], by_class[c].size());
   printf(")\n");
   fflush(stdout);
 
@@ -573,47 +768,65 @@ int campaign(const Options& options) {
   {
     std::atomic<unsigned> next{0}, done{0};
     std::vector<std::thread> workers;
+    auto elapsed = [&] { return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count(); };
     for (unsigned j = 0; j < options.jobs; j++) {
       workers.emplace_back([&] {
-        for (unsigned i = next++; i < records.size(); i = next++) {
+        for (;;) {
+          // Indices are taken in order, so a run stopped by the time limit
+          // leaves exactly a prefix of the flips done.
+          if (options.seconds > 0 && elapsed() > options.seconds) break;
+          unsigned i = next++;
+          if (i >= records.size()) break;
           Record& r = records[i];
           unsigned index = options.only >= 0 ? unsigned(options.only) : i;
           std::mt19937_64 rng(base ^ (0x9e3779b97f4a7c15ull * (index + 1)));
           r.index = index;
           r.golden = unsigned(rng() % pool.size());
           const Golden& golden = pool[r.golden];
-          r.flip = choose_flip(rng, golden, by_class);
-          r.normal = run_job(golden.spec, r.flip, false, golden.limit);
+          r.flip = control ? choose_control_flip(rng, golden, by_class) : choose_flip(rng, golden, by_class);
+          r.normal = run_job(golden.spec, r.flip, false, golden.limit, control);
           r.not_made = !r.normal.flip_made;
-          classify(r, golden);
+          classify(r, golden, control);
           // The rerun with the checks held off decides whether the flip changes
           // the result. Without a detection the two runs are the same.
           if (r.outcome == CAUGHT) {
             uint64_t span = golden.run.end_cycle - golden.run.fetch_cycle;
-            r.rerun = run_job(golden.spec, r.flip, true, golden.run.fetch_cycle + 3 * span + 5000);
-            r.changes = !result_good(r.rerun);
+            r.rerun = run_job(golden.spec, r.flip, true, golden.run.fetch_cycle + 3 * span + 5000, control);
+            r.changes = !result_good(r.rerun) || (control && !control_escape(r.rerun).empty());
             r.bad_rerun = detected(r.rerun);
             r.not_made = r.not_made || !r.rerun.flip_made;
           } else {
             r.changes = r.outcome != MASKED;
           }
           unsigned finished = ++done;
-          if (finished % 500 == 0) {
+          if (control && (r.outcome == ESCAPED || r.outcome == HUNG)) {
             std::lock_guard<std::mutex> guard(g_points_lock);
-            printf("  %u flips done, %.0f s\n", finished,
-                   std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
+            printf("  %s %s: %s\n", r.outcome == ESCAPED ? "escape" : "hang", describe(r, pool).c_str(),
+                   r.escape.empty() ? seen(r.normal).c_str() : r.escape.c_str());
+            fflush(stdout);
+          }
+          if (finished % (control ? 100 : 500) == 0) {
+            std::lock_guard<std::mutex> guard(g_points_lock);
+            printf("  %u flips done, %.0f s\n", finished, elapsed());
             fflush(stdout);
           }
         }
       });
     }
     for (auto& w : workers) w.join();
+    if (next.load() < records.size()) {
+      printf("FAIL time limit of %.0f s reached after the first %u of %zu flips\n", options.seconds, next.load(),
+             records.size());
+      records.resize(next.load());
+      failures++;
+    }
   }
 
   // SUMMARY
   unsigned count[NUM_CLASS][NUM_OUTCOME] = {};
   unsigned changing[NUM_CLASS] = {}, caught_changing[NUM_CLASS] = {}, corrected[NUM_CLASS] = {};
-  unsigned passed = 0, failed = 0, bad_reruns = 0;
+  unsigned passed = 0, failed = failures, bad_reruns = 0;
+  std::map<std::string, std::array<unsigned, 2>> by_register;  // escapes and hangs
   for (const Record& r : records) {
     int c = g_points[r.flip.point].point_class;
     count[c][r.outcome]++;
@@ -629,7 +842,8 @@ int campaign(const Options& options) {
       failed++;
     } else if (r.outcome == ESCAPED || r.outcome == HUNG) {
       printf("FAIL %s: %s, expected a detection or the model's result\n", describe(r, pool).c_str(),
-             seen(r.normal).c_str());
+             r.escape.empty() ? seen(r.normal).c_str() : (r.escape + ", " + seen(r.normal)).c_str());
+      by_register[g_points[r.flip.point].name][r.outcome == HUNG]++;
       failed++;
     } else {
       passed++;
@@ -645,7 +859,7 @@ int campaign(const Options& options) {
   printf("\n%-14s %7s %7s %7s %7s %7s %9s %9s\n", "class", "flips", "caught", "masked", "escaped", "hung",
          "changing", "corrected");
   unsigned total[NUM_OUTCOME] = {}, total_changing = 0, total_caught_changing = 0, total_corrected = 0;
-  for (int c = 0; c < NUM_CLASS; c++) {
+  for (int c = set.first_class; c < set.end_class; c++) {
     unsigned flips = 0;
     for (int o = 0; o < NUM_OUTCOME; o++) {
       flips += count[c][o];
@@ -662,11 +876,20 @@ int campaign(const Options& options) {
 
   double fraction = total_changing ? double(total_caught_changing) / total_changing : 0.0;
   bool met = total_changing && fraction >= options.target;
-  printf("caught %u of %u result-changing flips: %.2f %%, target %.1f %%: %s\n", total_caught_changing,
-         total_changing, 100.0 * fraction, 100.0 * options.target,
-         !total_changing ? "FAIL (no result-changing flip)" : met ? "met" : "MISSED");
-  if (met) passed++;
-  else failed++;
+  if (control) {
+    // Escapes and hangs fail above, and the requirement's target applies to the default set only.
+    printf("control set: caught %u of %u result-changing flips (%.2f %%)\n", total_caught_changing, total_changing,
+           100.0 * fraction);
+    if (!by_register.empty()) printf("\n%-48s %7s %7s\n", "register", "escaped", "hung");
+    for (const auto& entry : by_register)
+      printf("%-48s %7u %7u\n", entry.first.c_str(), entry.second[0], entry.second[1]);
+  } else {
+    printf("caught %u of %u result-changing flips: %.2f %%, target %.1f %%: %s\n", total_caught_changing,
+           total_changing, 100.0 * fraction, 100.0 * options.target,
+           !total_changing ? "FAIL (no result-changing flip)" : met ? "met" : "MISSED");
+    if (met) passed++;
+    else failed++;
+  }
   printf("%llu cycles simulated in %.0f s\n", (unsigned long long)g_cycles.load(),
          std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
   printf("faults: %u passed, %u failed\n", passed, failed);
@@ -688,6 +911,15 @@ int main(int argc, char** argv) {
     else if (arg == "--smax") options.smax = std::min(8u, std::max(2u, unsigned(std::stoul(value()))));
     else if (arg == "--xbits") options.x_bits = std::min(1024u, std::max(8u, unsigned(std::stoul(value()))));
     else if (arg == "--verbose") options.verbose = true;
+    else if (arg == "--set") {
+      std::string name = value();
+      if (name == kControlSet.name) options.set = kControlSet;
+      else if (name != kDefaultSet.name) {
+        printf("unknown flip set %s\n", name.c_str());
+        printf("faults: 0 passed, 1 failed\n");
+        return 1;
+      }
+    } else if (arg == "--seconds") options.seconds = std::stod(value());
     else if (arg == "--only") options.only = int(std::stoul(value()));
     else if (arg.rfind("+", 0) == 0) continue;
     else {

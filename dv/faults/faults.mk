@@ -4,11 +4,23 @@
 # "faults: N passed, N failed", and a run that stops before that line counts
 # as one failure.
 
+# FAULTS_SET=control flips the registers of the sequencer, the DMA's command
+# and realignment paths, the ring manager and the fault manager, and prints its
+# figures apart from the requirement's. FAULTS_SECONDS stops a run after the
+# flips started within that wall time, which are a prefix of the seed's list.
+
 FAULTS_DIR        := dv/faults
 FAULTS_BUILD      := $(BUILD)/faults
 FAULTS_SIM        := $(FAULTS_BUILD)/obj/Vozp_pka
+FAULTS_SET        ?= default
+ifeq ($(FAULTS_SET),control)
+FAULTS_SEED       ?= kestrel
+FAULTS_FLIPS      ?= 2000
+endif
 FAULTS_SEED       ?= merlin
 FAULTS_FLIPS      ?= 10000
+FAULTS_SECONDS    ?= 0
+FAULTS_LOG        := $(FAULTS_BUILD)/campaign$(if $(filter control,$(FAULTS_SET)),_control).log
 FAULTS_TEST_SEED  ?= harrier
 FAULTS_TEST_FLIPS ?= 120
 FAULTS_JOBS       ?= 2
@@ -45,4 +57,4 @@ test-faults:
 	$(call FAULTS_RUN,$(FAULTS_TEST_SEED),$(FAULTS_TEST_FLIPS),$(FAULTS_BUILD)/test.log,$(FAULTS_TEST_ARGS))
 
 faults:
-	$(call FAULTS_RUN,$(FAULTS_SEED),$(FAULTS_FLIPS),$(FAULTS_BUILD)/campaign.log,)
+	$(call FAULTS_RUN,$(FAULTS_SEED),$(FAULTS_FLIPS),$(FAULTS_LOG),--set $(FAULTS_SET) --seconds $(FAULTS_SECONDS))
