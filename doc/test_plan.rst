@@ -802,6 +802,77 @@ flips (40 caught, 960 masked, none escaped or hung, 13 store errors
 corrected).
 
 
+Control set
+-----------
+
+``make faults FAULTS_SET=control`` flips the control state that decides where
+and when a job's values go, rather than the values themselves. Its figures are
+printed apart from the requirement's, which counts only the array,
+accumulator, buffer, wrap FIFO and store classes. The default set keeps its
+classes, points and draw order, so its figures are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Registers
+   * - Sequencer
+     - per context the job state, held descriptor fields and sizes, argument
+       flags, the watchdog bound calculation, the CRT, FOLD and engine steps
+       and both chain programs, and for the whole unit the request channels,
+       the slot grants and the window reader
+   * - DMA
+     - the store port and its skid register, the descriptor and load read
+       commands, the burst split, the load realignment, the result write
+       path with its staging pointers, realignment and residue check, the
+       completion write, the order FIFOs and every arbiter pointer
+   * - Ring manager
+     - the fetch and completion state, the held descriptor, the done channel,
+       the context owners, and per ring the state, pointers, tag, index,
+       status and cycle count
+   * - Fault manager
+     - the scrub and init state, and per context the pool state, job and
+       stop flags, retry state, status, event flags and watchdog count and
+       bound
+
+The registers are listed in one table in ``ozp_flip_inject.sv``, by their
+names in the RTL, so a renamed register fails the campaign build. Three groups
+are left out. The read-beat FIFO words and the staging words hold operand data
+(the staging words under SECDED). The watchdog's ``expired_reg`` is the
+detection itself, and the rerun with the checks held off forces it low.
+
+Each class is drawn equally often, then a register of the job's own context
+and ring or of the whole unit. One flip in four into a per-context or per-ring
+register is moved to the same register of an idle context or ring, where a flip
+can start work that no job asked for. Flips fall from the descriptor fetch to
+the completion's write response, because the completion record is still held
+in the ring manager and the DMA until then.
+
+A flip is classified as in the default set, and the following also count as
+escapes, ahead of any detection:
+
+* a byte written outside the job's result and the completion slot that ring 0
+  expects,
+* a second completion record,
+* no completion while STATUS.IDLE is set (a lost completion),
+* a completion record whose TAG, INDEX, FLAGS (RETRIED aside) or reserved word
+  differs from the model's, whose STATUS is neither the model's nor a fault
+  status, or whose CYCLES is further from the port span than the top-level
+  testbench allows.
+
+After a completion the job runs on until STATUS.IDLE, so that a second
+completion or a late stray write is seen. The self-test flips bit 3 of ring 0's
+tag and bit 20 of the job's result pointer once, halfway through the first
+job, and each must be detected or counted as an escape. The run prints every
+escape and hang as it is found, then the table per class and the escapes and
+hangs per register. It passes only when none is left.
+
+The default seed of the control set is ``kestrel`` with 2,000 flips.
+``FAULTS_SECONDS`` stops a run after the flips started within that wall time.
+Flips are started in index order, so the flips done are a prefix of the
+seed's list, the same as a run with that ``FAULTS_FLIPS``, and the stop itself
+is one failure.
+
 Exclusions
 ----------
 
@@ -809,7 +880,7 @@ Exclusions
   event registers that feed the residue check are not flipped. They are the
   check itself, so a flip there can only raise a false detection.
 * Sequencer, DMA, ring and register-block state is outside the classes that
-  the requirement names.
+  the requirement names. The control set flips all but the register block.
 * A slot's result buffer is read for the store write after its residue has been
   taken, so a flip there between the two is not seen by the residue check. The
   campaign counts such flips as they fall.
