@@ -14,6 +14,7 @@ module ozp_opstore (
     output wire [             `OZP_NUM_SPORT-1:0] rsp_ded,
     input  wire [               `OZP_NUM_CTX-1:0] scrub_req,
     output wire [               `OZP_NUM_CTX-1:0] scrub_done,
+    output wire [               `OZP_NUM_CTX-1:0] scrub_busy,
     output wire [                            2:0] ev_sec_cnt,  // corrected reads this cycle
     output wire [               `OZP_NUM_CTX-1:0] ded_ctx
 );
@@ -34,6 +35,8 @@ module ozp_opstore (
   wire    [NB*NP-1:0] bank_req;
   wire    [NB*NP-1:0] bank_grant;
   wire    [   NB-1:0] bank_scrub_busy;
+  wire    [   NB-1:0] bank_scrub_hit;
+  reg     [   NC-1:0] scrub_hit_by_ctx;
   wire    [NB*NP-1:0] bank_read_port;
   wire    [NB*CW-1:0] bank_read_code;
 
@@ -97,6 +100,7 @@ module ozp_opstore (
           .req_grant  (bank_grant[b*NP+:NP]),
           .scrub_start(scrub_req[b>>1]),
           .scrub_busy (bank_scrub_busy[b]),
+          .scrub_hit  (bank_scrub_hit[b]),
           .read_port  (bank_read_port[b*NP+:NP]),
           .read_code  (bank_read_code[b*CW+:CW])
       );
@@ -146,9 +150,14 @@ module ozp_opstore (
   endgenerate
 
   // ERROR EVENTS
+  // An access to a context that is being scrubbed is reported with its
+  // double-bit errors, so the job that made it fails its attempt.
   always @(*) begin
     sec_count  = {CNT_W{1'b0}};
     ded_by_ctx = {NC{1'b0}};
+    for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
+      scrub_hit_by_ctx[ctx] = bank_scrub_hit[2*ctx] | bank_scrub_hit[2*ctx+1];
+    end
     for (port = 0; port < NP; port = port + 1) begin
       sec_count = sec_count + {{(CNT_W - 1) {1'b0}}, return_valid[port] & decode_sec[port]};
       for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
@@ -168,7 +177,7 @@ module ozp_opstore (
       rsp_valid_reg <= return_valid;
       rsp_ded_reg   <= return_valid & decode_ded;
       sec_count_reg <= sec_count;
-      ded_ctx_reg   <= ded_by_ctx;
+      ded_ctx_reg   <= ded_by_ctx | scrub_hit_by_ctx;
     end
   end
 
@@ -191,6 +200,7 @@ module ozp_opstore (
     for (c = 0; c < NC; c = c + 1) begin : gen_scrub
       assign scrub_finished[c] = scrub_pending_reg[c] & ~bank_scrub_busy[2*c] &
           ~bank_scrub_busy[2*c+1];
+      assign scrub_busy[c] = scrub_pending_reg[c] | bank_scrub_busy[2*c] | bank_scrub_busy[2*c+1];
     end
   endgenerate
 

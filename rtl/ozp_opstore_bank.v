@@ -13,6 +13,7 @@ module ozp_opstore_bank #(
     output wire [             NUM_PORT-1:0] req_grant,
     input  wire                             scrub_start,
     output wire                             scrub_busy,
+    output wire                             scrub_hit,    // a port access granted during the scrub
     output wire [             NUM_PORT-1:0] read_port,    // owner of read_code, one-hot
     output wire [          `OZP_CODE_W-1:0] read_code
 );
@@ -28,6 +29,10 @@ module ozp_opstore_bank #(
   reg                    scrub_active_next;
   reg     [      AW-1:0] scrub_word_reg;
   reg     [      AW-1:0] scrub_word_next;
+  reg                    scrub_copy_active_reg;  // second copy of the scrubber state
+  reg     [      AW-1:0] scrub_copy_word_reg;
+  reg                    scrub_hit_reg;
+  wire                   scrub_slip;
 
   wire    [ NUM_REQ-1:0] arb_req;
   wire    [ NUM_REQ-1:0] arb_grant;
@@ -113,11 +118,17 @@ module ozp_opstore_bank #(
   assign read_code = read_code_reg;
 
   // SCRUBBER
-  // A new start restarts the pass from word 0.
+  // A new start restarts the pass from word 0. The state is kept twice, and
+  // copies that disagree restart the pass too, so a flip can neither skip a
+  // word nor end the pass early. Busy is taken from both copies for the same
+  // reason.
+  assign scrub_slip = (scrub_active_reg != scrub_copy_active_reg) ||
+      (scrub_word_reg != scrub_copy_word_reg);
+
   always @(*) begin
     scrub_active_next = scrub_active_reg;
     scrub_word_next   = scrub_word_reg;
-    if (scrub_start) begin
+    if (scrub_start || scrub_slip) begin
       scrub_active_next = 1'b1;
       scrub_word_next   = {AW{1'b0}};
     end else if (arb_grant[SCRUB]) begin
@@ -128,14 +139,31 @@ module ozp_opstore_bank #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      scrub_active_reg <= 1'b0;
-      scrub_word_reg   <= {AW{1'b0}};
+      scrub_active_reg      <= 1'b0;
+      scrub_word_reg        <= {AW{1'b0}};
+      scrub_copy_active_reg <= 1'b0;
+      scrub_copy_word_reg   <= {AW{1'b0}};
     end else begin
-      scrub_active_reg <= scrub_active_next;
-      scrub_word_reg   <= scrub_word_next;
+      scrub_active_reg      <= scrub_active_next;
+      scrub_word_reg        <= scrub_word_next;
+      scrub_copy_active_reg <= scrub_active_next;
+      scrub_copy_word_reg   <= scrub_word_next;
     end
   end
 
-  assign scrub_busy = scrub_active_reg;
+  assign scrub_busy = scrub_active_reg || scrub_copy_active_reg;
+
+  // ACCESS DURING A SCRUB
+  // Copies that disagree are reported as well, because the restarted pass can
+  // zero words of a running job between its accesses.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_hit_reg <= 1'b0;
+    end else begin
+      scrub_hit_reg <= (scrub_busy && (|req_grant)) || scrub_slip;
+    end
+  end
+
+  assign scrub_hit = scrub_hit_reg;
 
 endmodule

@@ -13,7 +13,8 @@ bind ozp_opstore ozp_opstore_chk u_opstore_chk (
     .scrub_req (scrub_req),
     .scrub_done(scrub_done),
     .ev_sec_cnt(ev_sec_cnt),
-    .ded_ctx   (ded_ctx)
+    .ded_ctx   (ded_ctx),
+    .scrub_hit_by_ctx(scrub_hit_by_ctx)
 );
 
 bind ozp_opstore_bank ozp_opstore_bank_chk #(

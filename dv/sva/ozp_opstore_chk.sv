@@ -13,7 +13,8 @@ module ozp_opstore_chk (
     input wire [               `OZP_NUM_CTX-1:0] scrub_req,
     input wire [               `OZP_NUM_CTX-1:0] scrub_done,
     input wire [                            2:0] ev_sec_cnt,
-    input wire [               `OZP_NUM_CTX-1:0] ded_ctx
+    input wire [               `OZP_NUM_CTX-1:0] ded_ctx,
+    input wire [               `OZP_NUM_CTX-1:0] scrub_hit_by_ctx
 );
 
   localparam NUM_PORT = `OZP_NUM_SPORT;
@@ -35,6 +36,7 @@ module ozp_opstore_chk (
   reg [NUM_PORT*NUM_CTX-1:0] ctx_pipe_reg[0:LATENCY-1];
   reg [         NUM_CTX-1:0] ded_expect;
   reg [                 2:0] valid_count;
+  reg [         NUM_CTX-1:0] scrub_hit_reg;  // accesses during a scrub, reported with the errors
 
   always @(*) begin
     read_ctx = {(NUM_PORT * NUM_CTX) {1'b0}};
@@ -47,6 +49,7 @@ module ozp_opstore_chk (
   end
 
   always @(posedge clk) begin
+    scrub_hit_reg   <= scrub_hit_by_ctx;
     ctx_pipe_reg[0] <= read_ctx;
     for (port = 1; port < LATENCY; port = port + 1) begin
       ctx_pipe_reg[port] <= ctx_pipe_reg[port-1];
@@ -75,7 +78,7 @@ module ozp_opstore_chk (
   else $error("ev_sec_cnt %0d above %0d returned reads", ev_sec_cnt, valid_count);
 
   a_ded_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) ded_ctx == ded_expect)
+  assert property (@(posedge clk) disable iff (!rst_n) ded_ctx == (ded_expect | scrub_hit_reg))
   else $error("ded_ctx %b, double errors returned for %b", ded_ctx, ded_expect);
 
   // GRANT BOUND
