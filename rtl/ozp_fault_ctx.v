@@ -90,14 +90,18 @@ module ozp_fault_ctx (
   wire [      32:0] bound_sum;
 
   // POOL
+  // An allocation always makes the context busy, also one that meets a scrub
+  // after a flip, so the context is never handed out twice. Its accesses
+  // during the scrub are detections of the store.
   always @(*) begin
     pool_next = pool_reg;
     case (pool_reg)
       POOL_DIRTY: pool_next = POOL_SCRUB;
       POOL_SCRUB: if (scrub_done) pool_next = POOL_CLEAN;
-      POOL_CLEAN: if (alloc) pool_next = POOL_BUSY;
+      POOL_CLEAN: ;
       default:    if (release_ctx) pool_next = POOL_DIRTY;
     endcase
+    if (alloc && (pool_reg != POOL_BUSY)) pool_next = POOL_BUSY;
   end
 
   always @(posedge clk) begin

@@ -14,6 +14,7 @@ module ozp_fault_mgr (
     output wire                                init_done,
     output wire [            `OZP_NUM_CTX-1:0] scrub_req,
     input  wire [            `OZP_NUM_CTX-1:0] scrub_done,
+    input  wire [            `OZP_NUM_CTX-1:0] scrub_busy,
     // detections
     input  wire [            `OZP_NUM_CTX-1:0] ded_ctx,
     input  wire [           `OZP_NUM_SLOT-1:0] arr_det_valid,
@@ -61,6 +62,7 @@ module ozp_fault_mgr (
   reg     [NC-1:0] det_residue;
   reg     [NC-1:0] scrubbed_reg;  // scrubbed once since reset
   reg              init_done_reg;
+  wire    [NC-1:0] pool_clean;
   reg     [   2:0] ev_ecc_unc_reg;
   wire    [NC-1:0] ctx_ev_residue;
   wire    [NC-1:0] ctx_ev_range;
@@ -100,7 +102,7 @@ module ozp_fault_mgr (
           .rst_n      (rst_n),
           .alloc      (ctx_alloc && (ctx_alloc_id == ID)),
           .release_ctx(ctx_release && (ctx_release_id == ID)),
-          .clean      (ctx_clean[g]),
+          .clean      (pool_clean[g]),
           .scrub_req  (scrub_req[g]),
           .scrub_done (scrub_done[g]),
           .wd_start   (wd_start && (wd_start_ctx == ID)),
@@ -133,7 +135,10 @@ module ozp_fault_mgr (
     end
   endgenerate
 
-  assign ctx_drop = fm_stop;
+  // A context is offered only while the store is not scrubbing it, so a flip
+  // of the pool state cannot hand out a context in the middle of its scrub.
+  assign ctx_clean = pool_clean & ~scrub_busy;
+  assign ctx_drop  = fm_stop;
 
   // INIT
   always @(posedge clk) begin
