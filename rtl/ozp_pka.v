@@ -123,6 +123,7 @@ module ozp_pka #(
   wire [            NC-1:0] ctx_abort;
   wire [            NC-1:0] scrub_req;
   wire [            NC-1:0] scrub_done;
+  wire [            NC-1:0] scrub_busy;
 
   // DESCRIPTORS AND COMPLETIONS
   wire                      desc_req_valid;
@@ -452,6 +453,7 @@ module ozp_pka #(
       .rsp_ded   (sp_rsp_ded),
       .scrub_req (scrub_req),
       .scrub_done(scrub_done),
+      .scrub_busy(scrub_busy),
       .ev_sec_cnt(ev_ecc_cor),
       .ded_ctx   (ded_ctx)
   );
@@ -602,6 +604,7 @@ module ozp_pka #(
       .init_done     (init_done),
       .scrub_req     (scrub_req),
       .scrub_done    (scrub_done),
+      .scrub_busy    (scrub_busy),
       .ded_ctx       (ded_ctx),
       .arr_det_valid (arr_det_valid),
       .arr_det_code  (arr_det_code),
