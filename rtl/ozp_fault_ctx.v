@@ -88,6 +88,7 @@ module ozp_fault_ctx (
   wire              late_hit;
   wire              orphan;
   wire [      32:0] bound_sum;
+  wire [      32:0] start_sum;
 
   // POOL
   // An allocation always makes the context busy, also one that meets a scrub
@@ -244,7 +245,9 @@ module ozp_fault_ctx (
   assign rel_grant = grant_reg;
 
   // WATCHDOG
+  // A burst in the cycle of wd_start is added to the new bound.
   assign bound_sum = {1'b0, bound_reg} + {1'b0, wd_allow};
+  assign start_sum = {1'b0, wd_bound} + {1'b0, dma_burst ? wd_allow : 32'd0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -254,7 +257,7 @@ module ozp_fault_ctx (
     end else begin
       if (wd_start && ((job_reg == JOB_IDLE) || (job_reg == JOB_RETRY))) begin
         count_reg <= 32'd0;
-        bound_reg <= wd_bound;
+        bound_reg <= start_sum[32] ? 32'hffff_ffff : start_sum[31:0];
       end else begin
         if ((job_reg == JOB_RUN) && wd_count_en && !expired_reg) begin
           count_reg <= count_reg + 32'd1;
