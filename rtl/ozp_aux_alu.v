@@ -15,6 +15,7 @@ module ozp_aux_alu (
     input  wire [  `OZP_SADDR_W-1:0] req_y,
     input  wire [  `OZP_SADDR_W-1:0] req_m,
     input  wire [  `OZP_SADDR_W-1:0] req_dst,
+    input  wire [  `OZP_NUM_CTX-1:0] ctx_stop,       // fm_stop of every context
     // response
     output wire                      rsp_valid,
     output wire [    `OZP_CTX_W-1:0] rsp_ctx,
@@ -321,6 +322,12 @@ module ozp_aux_alu (
   reg  [  BUF_AW-1:0] zero_reg;
   reg                 dirty_reg;  // a buffer word may be nonzero
   reg  [  BUF_AW-1:0] dirty_top_reg;  // highest word written since the request
+  reg                 dirty_copy_reg;  // second copies of the wipe state
+  reg  [  BUF_AW-1:0] dirty_top_copy_reg;
+  reg  [  BUF_AW-1:0] zero_copy_reg;
+  wire                wipe_dirty;
+  wire [  BUF_AW-1:0] wipe_top;
+  wire                wipe_slip;
   reg                 buf_wr_en_reg;
   reg  [  BUF_AW-1:0] buf_wr_addr_reg;
   reg  [      WW-1:0] buf_wr_data_reg;
@@ -415,6 +422,8 @@ module ozp_aux_alu (
   reg                 owned_reg;  // an accepted operation is not yet answered
   reg                 abort_reg;  // the operation was ended as stuck
   wire                illegal_state;
+  wire                owner_stopped;
+  wire                ownership_lost;
   wire                stuck;
   wire                abort;
 
@@ -425,7 +434,7 @@ module ozp_aux_alu (
     req_dst[`OZP_SADDR_W-1:OFFSET_W]
   };
   assign ded_unused = srsp_ded;
-  assign accept = req_valid && (state_reg == ST_IDLE);
+  assign accept = req_valid && req_ready;
   assign wipe = (state_reg == ST_ZERO);
 
   // OP DECODE
@@ -539,7 +548,7 @@ module ozp_aux_alu (
       ST_RESP:   state_next = ST_ZERO;
       // one cycle past the last word written, for the write register
       ST_ZERO: begin
-        if (!dirty_reg || (zero_reg > dirty_top_reg) || (zero_reg == BUF_DONE))
+        if (!wipe_slip && (!wipe_dirty || (zero_reg > wipe_top) || (zero_reg == BUF_DONE)))
           state_next = ST_IDLE;
       end
       default:   ;
@@ -547,15 +556,23 @@ module ozp_aux_alu (
 
     // A stuck operation is answered with a detection, so its owner retries
     // or fails it and the other contexts get the ALU back.
-    if (abort) state_next = owned_reg ? ST_RESP : ST_ZERO;
+    if (abort) state_next = ST_RESP;
   end
 
   // STUCK STATE
   // A state code outside the set, or any state but IDLE and ZERO held for
-  // DWELL_LIMIT cycles, ends the operation and runs the full wipe. A store
-  // request already presented is first let through its handshake.
+  // DWELL_LIMIT cycles, ends the operation and runs the full wipe. So does a
+  // stop of the owner's context, because its drain waits for the answer. A
+  // store request already presented is first let through its handshake.
+  // A busy state without an accepted operation, or an accepted one in IDLE
+  // or ZERO, comes from a flip. It is answered with a detection to ctx_reg
+  // as well, so that context retries whatever the spurious state touched.
   assign illegal_state = (state_reg > ST_FOLD);
-  assign stuck = illegal_state || ((dwell_reg == DWELL_LIMIT) && (state_reg == state_last_reg)
+  assign owner_stopped = owned_reg && ctx_stop[ctx_reg] && (state_reg != ST_RESP);
+  assign ownership_lost = owned_reg ? ((state_reg == ST_IDLE) || (state_reg == ST_ZERO))
+      : ((state_reg != ST_IDLE) && (state_reg != ST_ZERO) && (state_reg != ST_RESP));
+  assign stuck = illegal_state || owner_stopped || ownership_lost
+      || ((dwell_reg == DWELL_LIMIT) && (state_reg == state_last_reg)
       && (state_reg != ST_IDLE) && (state_reg != ST_ZERO));
   assign abort = stuck && (!port_valid_reg || sreq_ready);
 
@@ -578,6 +595,14 @@ module ozp_aux_alu (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      zero_copy_reg <= {BUF_AW{1'b0}};
+    end else begin
+      zero_copy_reg <= (wipe && !wipe_slip) ? zero_copy_reg + 1'b1 : {BUF_AW{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       state_reg <= ST_ZERO;
       drain_reg <= {DRAIN_W{1'b0}};
       pass_reg  <= 8'd0;
@@ -587,7 +612,7 @@ module ozp_aux_alu (
       state_reg <= state_next;
       drain_reg <= (state_reg == ST_DRAIN) ? drain_reg + 1'b1 : {DRAIN_W{1'b0}};
       check_reg <= (state_reg == ST_CHECK) ? check_reg + 1'b1 : {CHECK_W{1'b0}};
-      zero_reg  <= wipe ? zero_reg + 1'b1 : {BUF_AW{1'b0}};
+      zero_reg  <= (wipe && !wipe_slip) ? zero_reg + 1'b1 : {BUF_AW{1'b0}};
       if (accept) begin
         pass_reg <= 8'd0;
       end else if (pass_restart) begin
@@ -596,7 +621,9 @@ module ozp_aux_alu (
     end
   end
 
-  assign req_ready = (state_reg == ST_IDLE);
+  // An operation left owned in IDLE is answered first, so no request is
+  // taken in its place.
+  assign req_ready = (state_reg == ST_IDLE) && !owned_reg;
 
   // READ ISSUE
   // Reads go out back to back and their words come back in order, so the
@@ -982,7 +1009,7 @@ module ozp_aux_alu (
     buf_wr_addr = {BUF_AW{1'b0}};
     buf_wr_data = {WW{1'b0}};
     if (wipe) begin
-      buf_wr_en   = dirty_reg && (zero_reg <= dirty_top_reg) && (zero_reg <= BUF_LAST);
+      buf_wr_en   = wipe_dirty && (zero_reg <= wipe_top) && (zero_reg <= BUF_LAST);
       buf_wr_addr = zero_reg;
     end else if ((state_reg == ST_NEWTON) && np_done) begin
       buf_wr_en   = !np_written_reg;
@@ -1040,9 +1067,16 @@ module ozp_aux_alu (
   // WRITTEN WORDS
   // The wipe covers words 0 to the highest one written, taken from the
   // address that reaches the RAM. Reset and a stuck operation mark the whole
-  // buffer, because the RAM keeps its words through a reset.
+  // buffer, because the RAM keeps its words through a reset. The range and
+  // the wipe counter are kept twice. Copies of the range that disagree wipe
+  // the whole buffer, and counters that disagree restart the wipe over the
+  // whole buffer, so no single flip leaves a word unwiped.
+  assign wipe_dirty = dirty_reg || dirty_copy_reg;
+  assign wipe_top = (dirty_top_reg == dirty_top_copy_reg) ? dirty_top_reg : BUF_LAST;
+  assign wipe_slip = wipe && (zero_reg != zero_copy_reg);
+
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort || wipe_slip) begin
       dirty_reg     <= 1'b1;
       dirty_top_reg <= BUF_LAST;
     end else if (accept) begin
@@ -1051,6 +1085,21 @@ module ozp_aux_alu (
     end else if (buf_wr_en_reg) begin
       dirty_reg <= 1'b1;
       if (!dirty_reg || (buf_wr_addr_reg > dirty_top_reg)) dirty_top_reg <= buf_wr_addr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || wipe_slip) begin
+      dirty_copy_reg     <= 1'b1;
+      dirty_top_copy_reg <= BUF_LAST;
+    end else if (accept) begin
+      dirty_copy_reg     <= 1'b0;
+      dirty_top_copy_reg <= {BUF_AW{1'b0}};
+    end else if (buf_wr_en_reg) begin
+      dirty_copy_reg <= 1'b1;
+      if (!dirty_copy_reg || (buf_wr_addr_reg > dirty_top_copy_reg)) begin
+        dirty_top_copy_reg <= buf_wr_addr_reg;
+      end
     end
   end
 

@@ -116,6 +116,7 @@ class Bench {
     top_->sreq_ready = 0;
     top_->srsp_valid = 0;
     top_->srsp_ded = 0;
+    top_->ctx_stop = 0;
     top_->eval();
   }
 
@@ -152,8 +153,10 @@ class Bench {
   }
 
   // Runs one operation from request to response and checks everything it wrote.
+  // With stop_after at 0 or more, the context's fm_stop rises that many cycles
+  // after the accept and falls with the response.
   Outcome run(const Request& req, const std::vector<std::pair<uint32_t, int>>& reads,
-              int reset_after = -1) {
+              int reset_after = -1, int stop_after = -1) {
     Outcome outcome;
     // the grant pattern starts with the accept, so equal requests see equal grants
     grant_percent_now_ = 0;
@@ -189,6 +192,8 @@ class Bench {
         outcome.done = false;
         return outcome;
       }
+      if (accepted && stop_after >= 0 && cycle_ - start == static_cast<uint64_t>(stop_after))
+        top_->ctx_stop = 1u << req.ctx;
       StepResult r = step();
       if (r.accepted) {
         accepted = true;
@@ -201,6 +206,7 @@ class Bench {
         outcome.flags = r.flags;
         outcome.det = r.det;
         outcome.cycles = cycle_ - 1 - start;
+        top_->ctx_stop = 0;
         break;
       }
     }
@@ -245,11 +251,15 @@ class Bench {
     for (int i = 0; i < cycles; i++) step();
   }
 
-  // Response pulses while no request is given.
-  int idle_responses(int cycles) {
+  // Response pulses while no request is given, and those with rsp_det set
+  int idle_responses(int cycles, int* detections) {
     int responses = 0;
-    for (int i = 0; i < cycles; i++)
-      if (step().response) responses++;
+    *detections = 0;
+    for (int i = 0; i < cycles; i++) {
+      StepResult r = step();
+      if (r.response) responses++;
+      if (r.response && r.det) (*detections)++;
+    }
     return responses;
   }
 
@@ -1011,23 +1021,58 @@ void test_wipe(Suite& suite, Bench& bench, Rng& rng, const std::vector<int>& ops
 // never in a hang. No state but IDLE may be held for 4,096 cycles.
 void test_stuck(Suite& suite, Bench& bench, Rng& rng) {
   const uint64_t kDwellLimit = 4096;
+  // a store request already presented waits for its grant first
+  const uint64_t kStopAnswer = 16;
   std::vector<Operands> add_sets = operand_sets(rng, kModadd, 17);
   Request after;
   after.op = kModadd;
   after.len = 17;
 
-  // unused state code while idle: no response, ready again after the wipe
-  fault_plan = FaultPlan();
-  fault_plan.point = 6;
-  fault_plan.countdown = 2;
-  fault_plan.mask = 0xc;
-  bench.set_grants(100, rng());
-  int responses = bench.idle_responses(300);
-  if (!fault_plan.fired) bench.fail("idle: the flip did not fire");
-  if (responses != 0) bench.fail("idle: %d responses without a request", responses);
-  if (bench.cycles_to_ready(1) != 0) bench.fail("idle: req_ready low 300 cycles after the flip");
-  fault_plan = FaultPlan();
-  one(bench, rng, after, add_sets[0], "after_idle_flip", true);
+  // Unused and busy state codes while idle: one answer with a detection to
+  // the last owner, ready again after the wipe
+  for (uint64_t mask : {0xcull, 0x1ull, 0x2ull, 0x4ull, 0x8ull}) {
+    fault_plan = FaultPlan();
+    fault_plan.point = 6;
+    fault_plan.countdown = 2;
+    fault_plan.mask = mask;
+    bench.set_grants(100, rng());
+    // the bound checker's ownership rules see the flip itself
+    Verilated::lastContextp()->assertOn(false);
+    int detections = 0;
+    int responses = bench.idle_responses(300, &detections);
+    Verilated::lastContextp()->assertOn(true);
+    if (!fault_plan.fired) bench.fail("idle: the flip did not fire");
+    if (responses != 1 || detections != 1)
+      bench.fail("idle flip %llx: %d responses, %d with a detection, expected one",
+                 static_cast<unsigned long long>(mask), responses, detections);
+    if (bench.cycles_to_ready(1) != 0) bench.fail("idle: req_ready low 300 cycles after the flip");
+    fault_plan = FaultPlan();
+    one(bench, rng, after, add_sets[0], "after_idle_flip", true);
+  }
+
+  // The owner's context is stopped in the middle of an operation. The answer
+  // is a detection within a few cycles, and nothing is written after it.
+  for (int op : {kModadd, kFold}) {
+    for (int trial = 0; trial < 3; trial++) {
+      const int len = 17;
+      std::vector<Operands> sets = operand_sets(rng, op, len);
+      Request req;
+      req.op = op;
+      req.len = len;
+      req.ctx = static_cast<int>(rng() % 4);
+      bench.set_grants(70, rng());
+      prepare(bench, rng, req, sets[rng() % sets.size()]);
+      const int stop_after = 2 + static_cast<int>(rng() % 60);
+      Outcome got = bench.run(req, read_ranges(req), -1, stop_after);
+      if (!got.done) continue;
+      if (!got.det) bench.fail("%s: stopped operation answered without a detection", op_name(op));
+      if (got.cycles > static_cast<uint64_t>(stop_after) + kStopAnswer)
+        bench.fail("%s: answered %llu cycles after the accept, stop at %d", op_name(op),
+                   static_cast<unsigned long long>(got.cycles), stop_after);
+      bench.set_grants(100, rng());
+      one(bench, rng, after, add_sets[0], "after_stop", true);
+    }
+  }
 
   // unused state code in the drain after a read pass, and a fold engine that
   // never ends
