@@ -498,6 +498,7 @@ module ozp_pka #(
       .req_y        (alu_req_y),
       .req_m        (alu_req_m),
       .req_dst      (alu_req_dst),
+      .ctx_stop     (fm_stop),
       .rsp_valid    (alu_rsp_valid),
       .rsp_ctx      (alu_rsp_ctx),
       .rsp_flags    (alu_rsp_flags),
