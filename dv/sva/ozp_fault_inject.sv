@@ -76,7 +76,7 @@ module ozp_fault_inject #(
   //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
   //  44     u_exp_seq.g_ctx[i].u_ctx.state_reg                 5    program step of context i,
   //         from the mask's high word, polled with context i's step in bits 8i to 8i + 4
-  localparam NUM_POINT = 45;
+  localparam NUM_POINT = 100;
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -727,6 +727,278 @@ module ozp_fault_inject #(
       end
     end
   endgenerate
+
+
+  // POINTS 80 TO 89
+  // Served through their own DPI calls. A net held for one cycle is forced at
+  // one falling edge and released at the next.
+  //
+  //  index  register                                           width
+  //  80     u_aux_alu.state_reg                                 4    ALU state
+  //  81     u_aux_alu.dirty_top_reg                             8    highest ALU buffer word written
+  //  82     u_aux_alu.zero_reg                                  8    ALU wipe counter
+  //  83     u_aux_alu.wr_done_reg                               8    words written by the ALU's write pass
+  //         80 to 83 are polled with the ALU state in bits 0 to 3 of the low word,
+  //         owned_reg in bit 4, ctx_reg in bits 8 and 9, op_reg in bits 16 to 19,
+  //         fm_stop in bits 24 to 27, rsp_valid in bit 28, and the flipped
+  //         register in the high word
+  //  84     u_fault_mgr.g_ctx[i].u_ctx.pool_reg                 2    pool state of context i,
+  //         from the mask's high word
+  //  85     ctx_clean                                           4    held for one cycle, the mask
+  //         sets bits. 84 and 85 are polled with context i's pool state in bits
+  //         8i and 8i + 1 of the low word, ctx_clean in bits 32 to 35, ctx_alloc in
+  //         bit 36 and ctx_alloc_id in bits 40 and 41.
+  //  86     u_opstore.gen_bank[b].u_bank.scrub_word_reg         11   scrub address of bank b,
+  //         from the mask's high word, polled with the scrub_active_reg of the eight
+  //         banks in bits 0 to 7 of the low word and the scrub addresses of banks 0
+  //         and 1 in bits 0 to 10 and 16 to 26 of the high word
+  //  87     dma_burst                                           4    held for one cycle, the mask
+  //         sets bits, polled with wd_start in bit 0 and wd_start_ctx in bits 8 and 9
+  //         of the low word and the watchdog bounds (bound_reg) of contexts 0 and 1 in
+  //         the high word
+  //
+  // Request 98 counts the nonzero words of the ALU working buffer, and 99 those
+  // of every store bank.
+  import "DPI-C" function int ozp_fault_unit_armed();
+  import "DPI-C" function void ozp_fault_unit_poll(
+    input  int     point,
+    input  longint value_lo,
+    input  longint value_hi,
+    output longint mask_lo,
+    output longint mask_hi
+  );
+  import "DPI-C" function void ozp_fault_unit_count(
+    input int area,
+    input int nonzero,
+    input int first
+  );
+
+  localparam UNIT_ALU_STATE = 80;
+  localparam UNIT_ALU_TOP = 81;
+  localparam UNIT_ALU_ZERO = 82;
+  localparam UNIT_ALU_DONE = 83;
+  localparam UNIT_POOL = 84;
+  localparam UNIT_CLEAN = 85;
+  localparam UNIT_SCRUB_WORD = 86;
+  localparam UNIT_BURST = 87;
+  localparam UNIT_COUNT_ALU = 98;
+  localparam UNIT_COUNT_STORE = 99;
+
+  int     unit_point;
+  longint unit_lo;
+  longint unit_hi;
+  longint unit_mask_lo;
+  longint unit_mask_hi;
+  int     unit_nonzero;
+  int     unit_first;
+  integer unit_index;
+  reg     clean_held;
+  reg     burst_held;
+
+  initial begin
+    clean_held = 1'b0;
+    burst_held = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (clean_held) begin
+      release ozp_pka.ctx_clean;
+      clean_held = 1'b0;
+    end
+    if (burst_held) begin
+      release ozp_pka.dma_burst;
+      burst_held = 1'b0;
+    end
+
+    unit_point = ozp_fault_unit_armed();
+    if (unit_point >= UNIT_ALU_STATE && unit_point <= UNIT_BURST) begin
+      unit_lo = 0;
+      unit_hi = 0;
+      case (unit_point)
+        UNIT_ALU_STATE, UNIT_ALU_TOP, UNIT_ALU_ZERO, UNIT_ALU_DONE: begin
+          unit_lo[0+:4]  = ozp_pka.u_aux_alu.state_reg;
+          unit_lo[4]     = ozp_pka.u_aux_alu.owned_reg;
+          unit_lo[8+:2]  = ozp_pka.u_aux_alu.ctx_reg;
+          unit_lo[16+:4] = ozp_pka.u_aux_alu.op_reg;
+          unit_lo[24+:4] = ozp_pka.fm_stop;
+          unit_lo[28]    = ozp_pka.alu_rsp_valid;
+          if (unit_point == UNIT_ALU_STATE) unit_hi[0+:4] = ozp_pka.u_aux_alu.state_reg;
+          if (unit_point == UNIT_ALU_TOP) unit_hi[0+:8] = ozp_pka.u_aux_alu.dirty_top_reg;
+          if (unit_point == UNIT_ALU_ZERO) unit_hi[0+:8] = ozp_pka.u_aux_alu.zero_reg;
+          if (unit_point == UNIT_ALU_DONE) unit_hi[0+:8] = ozp_pka.u_aux_alu.wr_done_reg;
+        end
+        UNIT_POOL, UNIT_CLEAN: begin
+          unit_lo[0+:2]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg;
+          unit_lo[8+:2]  = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg;
+          unit_lo[16+:2] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg;
+          unit_lo[24+:2] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg;
+          unit_lo[32+:4] = ozp_pka.ctx_clean;
+          unit_lo[36]    = ozp_pka.ctx_alloc;
+          unit_lo[40+:2] = ozp_pka.ctx_alloc_id;
+        end
+        UNIT_SCRUB_WORD: begin
+          unit_lo[0] = ozp_pka.u_opstore.gen_bank[0].u_bank.scrub_active_reg;
+          unit_lo[1] = ozp_pka.u_opstore.gen_bank[1].u_bank.scrub_active_reg;
+          unit_lo[2] = ozp_pka.u_opstore.gen_bank[2].u_bank.scrub_active_reg;
+          unit_lo[3] = ozp_pka.u_opstore.gen_bank[3].u_bank.scrub_active_reg;
+          unit_lo[4] = ozp_pka.u_opstore.gen_bank[4].u_bank.scrub_active_reg;
+          unit_lo[5] = ozp_pka.u_opstore.gen_bank[5].u_bank.scrub_active_reg;
+          unit_lo[6] = ozp_pka.u_opstore.gen_bank[6].u_bank.scrub_active_reg;
+          unit_lo[7] = ozp_pka.u_opstore.gen_bank[7].u_bank.scrub_active_reg;
+          unit_hi[0+:11]  = ozp_pka.u_opstore.gen_bank[0].u_bank.scrub_word_reg;
+          unit_hi[16+:11] = ozp_pka.u_opstore.gen_bank[1].u_bank.scrub_word_reg;
+        end
+        default: begin
+          unit_lo[0]      = ozp_pka.wd_start;
+          unit_lo[8+:2]   = ozp_pka.wd_start_ctx;
+          unit_hi[0+:32]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.bound_reg;
+          unit_hi[32+:32] = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.bound_reg;
+        end
+      endcase
+
+      ozp_fault_unit_poll(unit_point, unit_lo, unit_hi, unit_mask_lo, unit_mask_hi);
+
+      if (unit_mask_lo != 0) begin
+        case (unit_point)
+          UNIT_ALU_STATE: begin
+            force ozp_pka.u_aux_alu.state_reg = ozp_pka.u_aux_alu.state_reg ^ unit_mask_lo[3:0];
+            release ozp_pka.u_aux_alu.state_reg;
+          end
+          UNIT_ALU_TOP: begin
+            force ozp_pka.u_aux_alu.dirty_top_reg = ozp_pka.u_aux_alu.dirty_top_reg ^ unit_mask_lo[7:0];
+            release ozp_pka.u_aux_alu.dirty_top_reg;
+          end
+          UNIT_ALU_ZERO: begin
+            force ozp_pka.u_aux_alu.zero_reg = ozp_pka.u_aux_alu.zero_reg ^ unit_mask_lo[7:0];
+            release ozp_pka.u_aux_alu.zero_reg;
+          end
+          UNIT_ALU_DONE: begin
+            force ozp_pka.u_aux_alu.wr_done_reg = ozp_pka.u_aux_alu.wr_done_reg ^ unit_mask_lo[7:0];
+            release ozp_pka.u_aux_alu.wr_done_reg;
+          end
+          UNIT_POOL: pool_flip(int'(unit_mask_hi), unit_mask_lo[1:0]);
+          UNIT_CLEAN: begin
+            force ozp_pka.ctx_clean = ozp_pka.ctx_clean | unit_mask_lo[NC-1:0];
+            clean_held = 1'b1;
+          end
+          UNIT_SCRUB_WORD: scrub_word_flip(int'(unit_mask_hi), unit_mask_lo[`OZP_BANK_AW-1:0]);
+          default: begin
+            force ozp_pka.dma_burst = ozp_pka.dma_burst | unit_mask_lo[NC-1:0];
+            burst_held = 1'b1;
+          end
+        endcase
+      end
+    end else if (unit_point == UNIT_COUNT_ALU) begin
+      unit_nonzero = 0;
+      unit_first = -1;
+      for (unit_index = 0; unit_index < 130; unit_index = unit_index + 1) begin
+        if ((unit_index < 128 ? ozp_pka.u_aux_alu.u_buffer.gen_macro.gen_row[0].gen_col[0].u_macro.mem[unit_index]
+             : ozp_pka.u_aux_alu.u_buffer.gen_macro.gen_row[1].gen_col[0].u_macro.mem[unit_index - 128]) != 64'd0) begin
+          if (unit_first < 0) unit_first = unit_index;
+          unit_nonzero = unit_nonzero + 1;
+        end
+      end
+      ozp_fault_unit_count(0, unit_nonzero, unit_first);
+    end else if (unit_point == UNIT_COUNT_STORE) begin
+      store_count(0);
+      store_count(1);
+      store_count(2);
+      store_count(3);
+      store_count(4);
+      store_count(5);
+      store_count(6);
+      store_count(7);
+    end
+  end
+
+  // POOL STATE FLIPS
+  task automatic pool_flip(input int ctx_index, input logic [1:0] bits);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg;
+      end
+      1: begin
+        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg;
+      end
+      2: begin
+        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg;
+      end
+      default: begin
+        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg ^ bits;
+        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg;
+      end
+    endcase
+  endtask
+
+  // SCRUB ADDRESS FLIPS
+  task automatic scrub_word_flip(input int bank_index, input logic [`OZP_BANK_AW-1:0] bits);
+    case (bank_index)
+      0: begin
+        force ozp_pka.u_opstore.gen_bank[0].u_bank.scrub_word_reg = ozp_pka.u_opstore.gen_bank[0].u_bank.scrub_word_reg ^ bits;
+        release ozp_pka.u_opstore.gen_bank[0].u_bank.scrub_word_reg;
+      end
+      default: begin
+        force ozp_pka.u_opstore.gen_bank[1].u_bank.scrub_word_reg = ozp_pka.u_opstore.gen_bank[1].u_bank.scrub_word_reg ^ bits;
+        release ozp_pka.u_opstore.gen_bank[1].u_bank.scrub_word_reg;
+      end
+    endcase
+  endtask
+
+  // STORE WORD COUNTS
+  // Area 1 + b gives bank b. A word counts when either of its macros holds a
+  // set bit in the 39 bits that the code uses.
+  task automatic store_count(input int bank_index);
+    int nonzero;
+    int first;
+    nonzero = 0;
+    first = -1;
+    for (int word = 0; word < `OZP_BANK_WORDS; word++) begin
+      logic [38:0] low;
+      logic [38:0] high;
+      case (bank_index)
+        0: begin
+          low  = ozp_pka.u_opstore.gen_bank[0].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[0].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        1: begin
+          low  = ozp_pka.u_opstore.gen_bank[1].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[1].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        2: begin
+          low  = ozp_pka.u_opstore.gen_bank[2].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[2].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        3: begin
+          low  = ozp_pka.u_opstore.gen_bank[3].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[3].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        4: begin
+          low  = ozp_pka.u_opstore.gen_bank[4].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[4].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        5: begin
+          low  = ozp_pka.u_opstore.gen_bank[5].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[5].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        6: begin
+          low  = ozp_pka.u_opstore.gen_bank[6].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[6].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+        default: begin
+          low  = ozp_pka.u_opstore.gen_bank[7].u_bank.u_ram.gen_macro.u_macro_lo.mem[word];
+          high = ozp_pka.u_opstore.gen_bank[7].u_bank.u_ram.gen_macro.u_macro_hi.mem[word];
+        end
+      endcase
+      if (low != 39'd0 || high != 39'd0) begin
+        if (first < 0) first = word;
+        nonzero++;
+      end
+    end
+    ozp_fault_unit_count(1 + bank_index, nonzero, first);
+  endtask
 
 endmodule
 
