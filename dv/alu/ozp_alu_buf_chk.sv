@@ -19,9 +19,9 @@ module ozp_alu_buf_chk #(
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_word
 `ifdef OZP_RAM_2P_MACROS
-      assign word_zero[i] = (u_buffer.gen_macro.gen_row[i/MACRO_DEPTH].gen_col[0].u_macro.mem[i%MACRO_DEPTH] == 64'd0);
+      assign word_zero[i] = (u_buffer.u_ram.gen_macro.gen_row[i/MACRO_DEPTH].gen_col[0].u_macro.mem[i%MACRO_DEPTH] == 64'd0);
 `else
-      assign word_zero[i] = (u_buffer.mem_reg[i] == 64'd0);
+      assign word_zero[i] = (u_buffer.u_ram.mem_reg[i] == 64'd0);
 `endif
     end
   endgenerate

@@ -9,9 +9,9 @@ module ozp_alu_fault_inject (
   //  0      u_fold.f1_lo_reg    u_fold.f1_valid_reg        low word of a fold
   //  1      u_mul.a_reg         u_fold.md_valid_reg[0]     high word in the multiplier
   //  2      u_fold.s3_word_reg  u_fold.s3_valid_reg        folded word before its write
-  //  3      buf_wr_data_reg     buf_wr_en_reg, no wipe     buffer write of an operation
-  //  4      tup_a_reg           tup_valid_reg              first adder operand
-  //  5      sa_r1_reg           sa_valid_reg               first adder result
+  //  3      u_buffer.buf_wr_data_reg  u_buffer.buf_wr_en_reg, no wipe  buffer write of an operation
+  //  4      u_datapath.tup_a_reg      u_datapath.tup_valid_reg         first adder operand
+  //  5      u_datapath.sa_r1_reg      u_datapath.sa_valid_reg          first adder result
   //  6      state_reg           state IDLE                 control state, no operation held
   //  7      state_reg           state DRAIN                control state after a read pass
   //  8      u_fold.state_reg    fold running               fold engine state
@@ -37,10 +37,10 @@ module ozp_alu_fault_inject (
   assign valid[0] = ozp_aux_alu.u_fold.f1_valid_reg;
   assign valid[1] = ozp_aux_alu.u_fold.md_valid_reg[0];
   assign valid[2] = ozp_aux_alu.u_fold.s3_valid_reg;
-  assign valid[3] = ozp_aux_alu.buf_wr_en_reg && (ozp_aux_alu.state_reg != ST_ZERO)
+  assign valid[3] = ozp_aux_alu.u_buffer.buf_wr_en_reg && (ozp_aux_alu.state_reg != ST_ZERO)
       && (ozp_aux_alu.state_reg != ST_IDLE);
-  assign valid[4] = ozp_aux_alu.tup_valid_reg;
-  assign valid[5] = ozp_aux_alu.sa_valid_reg;
+  assign valid[4] = ozp_aux_alu.u_datapath.tup_valid_reg;
+  assign valid[5] = ozp_aux_alu.u_datapath.sa_valid_reg;
   assign valid[6] = ozp_aux_alu.state_reg == ST_IDLE;
   assign valid[7] = ozp_aux_alu.state_reg == ST_DRAIN;
   assign valid[8] = ozp_aux_alu.u_fold.state_reg == FOLD_RUN;
@@ -61,16 +61,16 @@ module ozp_alu_fault_inject (
         release ozp_aux_alu.u_fold.s3_word_reg;
       end
       3: begin
-        force ozp_aux_alu.buf_wr_data_reg = ozp_aux_alu.buf_wr_data_reg ^ mask;
-        release ozp_aux_alu.buf_wr_data_reg;
+        force ozp_aux_alu.u_buffer.buf_wr_data_reg = ozp_aux_alu.u_buffer.buf_wr_data_reg ^ mask;
+        release ozp_aux_alu.u_buffer.buf_wr_data_reg;
       end
       4: begin
-        force ozp_aux_alu.tup_a_reg = ozp_aux_alu.tup_a_reg ^ mask;
-        release ozp_aux_alu.tup_a_reg;
+        force ozp_aux_alu.u_datapath.tup_a_reg = ozp_aux_alu.u_datapath.tup_a_reg ^ mask;
+        release ozp_aux_alu.u_datapath.tup_a_reg;
       end
       5: begin
-        force ozp_aux_alu.sa_r1_reg = ozp_aux_alu.sa_r1_reg ^ mask;
-        release ozp_aux_alu.sa_r1_reg;
+        force ozp_aux_alu.u_datapath.sa_r1_reg = ozp_aux_alu.u_datapath.sa_r1_reg ^ mask;
+        release ozp_aux_alu.u_datapath.sa_r1_reg;
       end
       6, 7: begin
         force ozp_aux_alu.state_reg = ozp_aux_alu.state_reg ^ mask[3:0];

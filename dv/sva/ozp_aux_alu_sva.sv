@@ -11,27 +11,8 @@ module ozp_aux_alu_sva (
     input logic [13:0] sreq_addr,
     input logic [63:0] sreq_wdata,
     input logic        srsp_valid,
-    input logic        sb_valid_reg,
-    input logic        hold_valid_reg,
-    input logic        rd_pending_reg,
-    input logic        out_unused_ready,
     input logic [3:0]  state_reg,
-    input logic        doubling,
-    input logic        sa_valid_reg,
-    input logic [7:0]  sa_word_reg,
     input logic [6:0]  len_reg,
-    input logic [63:0] sa_r1_reg,
-    input logic [63:0] sa_x_reg,
-    input logic [63:0] sa_m_reg,
-    input logic [63:0] tup_x_reg,
-    input logic [63:0] tup_y_reg,
-    input logic [63:0] tup_m_reg,
-    input logic [63:0] tup_a_reg,
-    input logic [63:0] tup_b_reg,
-    input logic [63:0] sb_a_reg,
-    input logic [63:0] sb_b_reg,
-    input logic [63:0] hold_reg,
-    input logic [2:0]  pass_step_reg,
     input logic [1:0]  ctx_reg,
     input logic [11:0] x_reg,
     input logic [11:0] y_reg,
@@ -41,9 +22,7 @@ module ozp_aux_alu_sva (
     input logic        op_fold,
     input logic [1:0]  slot_role,
     input logic [7:0]  word_reg,
-    input logic        word_last_reg,
-    input logic [7:0]  read_words,
-    input logic [7:0]  wr_done_reg
+    input logic [7:0]  read_words
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
@@ -54,6 +33,51 @@ module ozp_aux_alu_sva (
   localparam logic [1:0] ROLE_Y = 2'd1;
 
   logic [11:0] read_base;
+
+  // SUBMODULE STATE
+  // Read through the submodule instances of the bound ALU.
+  logic rd_pending_reg;
+  logic out_unused_ready;
+  logic word_last_reg;
+  logic [7:0] wr_done_reg;
+  logic sb_valid_reg;
+  logic hold_valid_reg;
+  logic doubling;
+  logic sa_valid_reg;
+  logic [7:0] sa_word_reg;
+  logic [63:0] sa_r1_reg;
+  logic [63:0] sa_x_reg;
+  logic [63:0] sa_m_reg;
+  logic [63:0] tup_x_reg;
+  logic [63:0] tup_y_reg;
+  logic [63:0] tup_m_reg;
+  logic [63:0] tup_a_reg;
+  logic [63:0] tup_b_reg;
+  logic [63:0] sb_a_reg;
+  logic [63:0] sb_b_reg;
+  logic [63:0] hold_reg;
+  logic [2:0] pass_step_reg;
+  assign sb_valid_reg = u_datapath.sb_valid_reg;
+  assign hold_valid_reg = u_datapath.hold_valid_reg;
+  assign doubling = u_datapath.doubling;
+  assign sa_valid_reg = u_datapath.sa_valid_reg;
+  assign sa_word_reg = u_datapath.sa_word_reg;
+  assign sa_r1_reg = u_datapath.sa_r1_reg;
+  assign sa_x_reg = u_datapath.sa_x_reg;
+  assign sa_m_reg = u_datapath.sa_m_reg;
+  assign tup_x_reg = u_datapath.tup_x_reg;
+  assign tup_y_reg = u_datapath.tup_y_reg;
+  assign tup_m_reg = u_datapath.tup_m_reg;
+  assign tup_a_reg = u_datapath.tup_a_reg;
+  assign tup_b_reg = u_datapath.tup_b_reg;
+  assign sb_a_reg = u_datapath.sb_a_reg;
+  assign sb_b_reg = u_datapath.sb_b_reg;
+  assign hold_reg = u_datapath.hold_reg;
+  assign pass_step_reg = u_residue.pass_step_reg;
+  assign rd_pending_reg = u_port.rd_pending_reg;
+  assign out_unused_ready = u_port.out_unused_ready;
+  assign word_last_reg = u_port.word_last_reg;
+  assign wr_done_reg = u_port.wr_done_reg;
 
   assign read_base = (slot_role == ROLE_X) ? x_reg
       : (slot_role == ROLE_Y) ? (op_fold ? fold_y_base_reg : y_reg) : m_reg;

@@ -58,7 +58,7 @@ module ozp_fault_inject #(
   //  28, 29 g_slot[i].u_slot.u_result_high or u_result_low     64   result buffer word, polled with
   //         wr_read in bit 0 of the low word and wr_idx_reg in the high word. The mask's
   //         high word gives the word address, plus 256 for u_result_low.
-  //  30     u_aux_alu.sa_r1_reg                                64   ALU first adder result, polled
+  //  30     u_aux_alu.u_datapath.sa_r1_reg                     64   ALU first adder result, polled
   //         with sa_valid_reg in bit 0, op_reg in bits 8 to 15 and ctx_reg in bits 16 to 23
   //  31     u_wrap.flag_reg[rd_ptr_reg]                         3    head entry of the wrap FIFO,
   //         slot tag in bit 0, first and last flags above it. Polled with the FIFO holding an
@@ -291,7 +291,7 @@ module ozp_fault_inject #(
           value_lo[24+:5] = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg;
         end
         ALU_SUM: begin
-          value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
+          value_lo[0] = ozp_pka.u_aux_alu.u_datapath.sa_valid_reg;
           value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
           value_lo[16+:8] = 8'(ozp_pka.u_aux_alu.ctx_reg);
         end
@@ -479,8 +479,8 @@ module ozp_fault_inject #(
               {1'b0, mask_lo[2:0]};
         end
         if (point == ALU_SUM) begin
-          force ozp_pka.u_aux_alu.sa_r1_reg = ozp_pka.u_aux_alu.sa_r1_reg ^ mask_lo;
-          release ozp_pka.u_aux_alu.sa_r1_reg;
+          force ozp_pka.u_aux_alu.u_datapath.sa_r1_reg = ozp_pka.u_aux_alu.u_datapath.sa_r1_reg ^ mask_lo;
+          release ozp_pka.u_aux_alu.u_datapath.sa_r1_reg;
         end
         if (point == STAGE_ADDR) begin
           force ozp_pka.u_dma.u_wr.rd_addr_reg = ozp_pka.u_dma.u_wr.rd_addr_reg ^ mask_lo[`OZP_SADDR_W-1:0];
@@ -735,9 +735,9 @@ module ozp_fault_inject #(
   //
   //  index  register                                           width
   //  80     u_aux_alu.state_reg                                 4    ALU state
-  //  81     u_aux_alu.dirty_top_reg                             8    highest ALU buffer word written
-  //  82     u_aux_alu.zero_reg                                  8    ALU wipe counter
-  //  83     u_aux_alu.wr_done_reg                               8    words written by the ALU's write pass
+  //  81     u_aux_alu.u_buffer.dirty_top_reg                    8    highest ALU buffer word written
+  //  82     u_aux_alu.u_buffer.zero_reg                         8    ALU wipe counter
+  //  83     u_aux_alu.u_port.wr_done_reg                        8    words written by the ALU's write pass
   //         80 to 83 are polled with the ALU state in bits 0 to 3 of the low word,
   //         owned_reg in bit 4, ctx_reg in bits 8 and 9, op_reg in bits 16 to 19,
   //         fm_stop in bits 24 to 27, rsp_valid in bit 28, and the flipped
@@ -823,9 +823,9 @@ module ozp_fault_inject #(
           unit_lo[24+:4] = ozp_pka.fm_stop;
           unit_lo[28]    = ozp_pka.alu_rsp_valid;
           if (unit_point == UNIT_ALU_STATE) unit_hi[0+:4] = ozp_pka.u_aux_alu.state_reg;
-          if (unit_point == UNIT_ALU_TOP) unit_hi[0+:8] = ozp_pka.u_aux_alu.dirty_top_reg;
-          if (unit_point == UNIT_ALU_ZERO) unit_hi[0+:8] = ozp_pka.u_aux_alu.zero_reg;
-          if (unit_point == UNIT_ALU_DONE) unit_hi[0+:8] = ozp_pka.u_aux_alu.wr_done_reg;
+          if (unit_point == UNIT_ALU_TOP) unit_hi[0+:8] = ozp_pka.u_aux_alu.u_buffer.dirty_top_reg;
+          if (unit_point == UNIT_ALU_ZERO) unit_hi[0+:8] = ozp_pka.u_aux_alu.u_buffer.zero_reg;
+          if (unit_point == UNIT_ALU_DONE) unit_hi[0+:8] = ozp_pka.u_aux_alu.u_port.wr_done_reg;
         end
         UNIT_POOL, UNIT_CLEAN: begin
           unit_lo[0+:2]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg;
@@ -865,16 +865,16 @@ module ozp_fault_inject #(
             release ozp_pka.u_aux_alu.state_reg;
           end
           UNIT_ALU_TOP: begin
-            force ozp_pka.u_aux_alu.dirty_top_reg = ozp_pka.u_aux_alu.dirty_top_reg ^ unit_mask_lo[7:0];
-            release ozp_pka.u_aux_alu.dirty_top_reg;
+            force ozp_pka.u_aux_alu.u_buffer.dirty_top_reg = ozp_pka.u_aux_alu.u_buffer.dirty_top_reg ^ unit_mask_lo[7:0];
+            release ozp_pka.u_aux_alu.u_buffer.dirty_top_reg;
           end
           UNIT_ALU_ZERO: begin
-            force ozp_pka.u_aux_alu.zero_reg = ozp_pka.u_aux_alu.zero_reg ^ unit_mask_lo[7:0];
-            release ozp_pka.u_aux_alu.zero_reg;
+            force ozp_pka.u_aux_alu.u_buffer.zero_reg = ozp_pka.u_aux_alu.u_buffer.zero_reg ^ unit_mask_lo[7:0];
+            release ozp_pka.u_aux_alu.u_buffer.zero_reg;
           end
           UNIT_ALU_DONE: begin
-            force ozp_pka.u_aux_alu.wr_done_reg = ozp_pka.u_aux_alu.wr_done_reg ^ unit_mask_lo[7:0];
-            release ozp_pka.u_aux_alu.wr_done_reg;
+            force ozp_pka.u_aux_alu.u_port.wr_done_reg = ozp_pka.u_aux_alu.u_port.wr_done_reg ^ unit_mask_lo[7:0];
+            release ozp_pka.u_aux_alu.u_port.wr_done_reg;
           end
           UNIT_POOL: pool_flip(int'(unit_mask_hi), unit_mask_lo[1:0]);
           UNIT_CLEAN: begin
@@ -892,8 +892,8 @@ module ozp_fault_inject #(
       unit_nonzero = 0;
       unit_first = -1;
       for (unit_index = 0; unit_index < 130; unit_index = unit_index + 1) begin
-        if ((unit_index < 128 ? ozp_pka.u_aux_alu.u_buffer.gen_macro.gen_row[0].gen_col[0].u_macro.mem[unit_index]
-             : ozp_pka.u_aux_alu.u_buffer.gen_macro.gen_row[1].gen_col[0].u_macro.mem[unit_index - 128]) != 64'd0) begin
+        if ((unit_index < 128 ? ozp_pka.u_aux_alu.u_buffer.u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.mem[unit_index]
+             : ozp_pka.u_aux_alu.u_buffer.u_ram.gen_macro.gen_row[1].gen_col[0].u_macro.mem[unit_index - 128]) != 64'd0) begin
           if (unit_first < 0) unit_first = unit_index;
           unit_nonzero = unit_nonzero + 1;
         end
@@ -1019,8 +1019,8 @@ module ozp_fault_alu_peek (
   always @(negedge clk) begin
     if (ozp_fault_peek_wanted(1) != 0) begin
       for (index = 0; index < 128; index = index + 1) begin
-        ozp_fault_buffer_word(22, index, longint'(u_buffer.gen_macro.gen_row[0].gen_col[0].u_macro.mem[index]));
-        ozp_fault_buffer_word(23, index, longint'(u_buffer.gen_macro.gen_row[1].gen_col[0].u_macro.mem[index]));
+        ozp_fault_buffer_word(22, index, longint'(u_buffer.u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.mem[index]));
+        ozp_fault_buffer_word(23, index, longint'(u_buffer.u_ram.gen_macro.gen_row[1].gen_col[0].u_macro.mem[index]));
       end
     end
   end

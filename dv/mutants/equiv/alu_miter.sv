@@ -20,7 +20,8 @@ module alu_miter #(
     input wire sreq_ready,
     input wire srsp_valid,
     input wire [`OZP_WORD_W-1:0] srsp_data,
-    input wire srsp_ded
+    input wire srsp_ded,
+    input wire [`OZP_NUM_CTX-1:0] ctx_stop
 );
 
   reg first_reg = 1'b1;
@@ -77,6 +78,7 @@ module alu_miter #(
       .req_y     (req_y),
       .req_m     (req_m),
       .req_dst   (req_dst),
+      .ctx_stop  (ctx_stop),
       .rsp_valid (gold_rsp_valid),
       .rsp_ctx   (gold_rsp_ctx),
       .rsp_flags (gold_rsp_flags),
@@ -104,6 +106,7 @@ module alu_miter #(
       .req_y     (req_y),
       .req_m     (req_m),
       .req_dst   (req_dst),
+      .ctx_stop  (ctx_stop),
       .rsp_valid (gate_rsp_valid),
       .rsp_ctx   (gate_rsp_ctx),
       .rsp_flags (gate_rsp_flags),
@@ -119,14 +122,15 @@ module alu_miter #(
   );
 
   // SUBMODULE OUTPUTS
-  // The unmutated submodules are port-only stubs. Their outputs are equal in
+  // The arithmetic units, the RAM and the FIFO are port-only stubs, and the
+  // other submodules are read as they are. The stub outputs are equal in
   // both copies as long as their inputs are, which is asserted below.
   always @(*) begin
     assume (u_gold.buf_rd_data == u_gate.buf_rd_data);
-    assume (u_gold.out_unused_ready == u_gate.out_unused_ready);
-    assume (u_gold.out_valid == u_gate.out_valid);
-    assume (u_gold.out_data == u_gate.out_data);
-    assume (u_gold.out_count == u_gate.out_count);
+    assume (u_gold.u_port.out_unused_ready == u_gate.u_port.out_unused_ready);
+    assume (u_gold.u_port.out_valid == u_gate.u_port.out_valid);
+    assume (u_gold.u_port.out_data == u_gate.u_port.out_data);
+    assume (u_gold.u_port.out_count == u_gate.u_port.out_count);
     assume (u_gold.mul_product == u_gate.mul_product);
     assume (u_gold.mul_a_held == u_gate.mul_a_held);
     assume (u_gold.fp_k == u_gate.fp_k);
@@ -168,7 +172,7 @@ module alu_miter #(
       assert (u_gold.wipe == u_gate.wipe);
       assert (u_gold.fold_start == u_gate.fold_start);
       assert (u_gold.op_fprep == u_gate.op_fprep);
-      assert (u_gold.tup_first == u_gate.tup_first);
+      assert (u_gold.tuple_first == u_gate.tuple_first);
       // the fold engine samples len, c and k only at start
       assert (!u_gold.fold_start || (u_gold.len_reg == u_gate.len_reg));
     end
@@ -176,8 +180,9 @@ module alu_miter #(
 
   // INDUCTION INVARIANT
   // For M21, len_reg keeps its reset value until the first accept, and until
-  // then the ALU only wipes its buffer or waits with COPY as its operation. For
-  // M22, the copies differ only in the last bits of tag stages that carry no read.
+  // then the ALU only wipes its buffer or waits with COPY as its operation and
+  // owns none. For M22, the copies differ only in the last bits of tag stages
+  // that carry no read.
   always @(*) begin
     if (!first_reg) begin
       assert (u_gold.state_reg == u_gate.state_reg);
@@ -195,9 +200,9 @@ module alu_miter #(
       assert (u_gold.dst_reg == u_gate.dst_reg);
       assert (u_gold.top_mask_reg == u_gate.top_mask_reg);
       assert (u_gold.supported_reg == u_gate.supported_reg);
-      assert (u_gold.slot_reg == u_gate.slot_reg);
+      assert (u_gold.u_port.slot_reg == u_gate.u_port.slot_reg);
       assert (u_gold.word_reg == u_gate.word_reg);
-      assert (u_gold.word_last_reg == u_gate.word_last_reg);
+      assert (u_gold.u_port.word_last_reg == u_gate.u_port.word_last_reg);
       assert (u_gold.pass_reg == u_gate.pass_reg);
       assert (u_gold.drain_reg == u_gate.drain_reg);
       assert (u_gold.tag0_valid_reg == u_gate.tag0_valid_reg);
@@ -208,84 +213,87 @@ module alu_miter #(
       assert (u_gold.tag1_word_reg == u_gate.tag1_word_reg);
       assert (u_gold.tag2_role_reg == u_gate.tag2_role_reg);
       assert (u_gold.tag2_word_reg == u_gate.tag2_word_reg);
-      assert (u_gold.tup_valid_reg == u_gate.tup_valid_reg);
-      assert (u_gold.tup_word_reg == u_gate.tup_word_reg);
-      assert (u_gold.tup_x_reg == u_gate.tup_x_reg);
-      assert (u_gold.tup_y_reg == u_gate.tup_y_reg);
-      assert (u_gold.tup_m_reg == u_gate.tup_m_reg);
-      assert (u_gold.tup_a_reg == u_gate.tup_a_reg);
-      assert (u_gold.tup_b_reg == u_gate.tup_b_reg);
-      assert (u_gold.tup_first_reg == u_gate.tup_first_reg);
-      assert (u_gold.carry1_reg == u_gate.carry1_reg);
-      assert (u_gold.sel_prev_reg == u_gate.sel_prev_reg);
-      assert (u_gold.flag_zero_reg == u_gate.flag_zero_reg);
-      assert (u_gold.flag_odd_reg == u_gate.flag_odd_reg);
-      assert (u_gold.flag_topnz_reg == u_gate.flag_topnz_reg);
-      assert (u_gold.flag_low_small_reg == u_gate.flag_low_small_reg);
-      assert (u_gold.flag_high_zero_reg == u_gate.flag_high_zero_reg);
-      assert (u_gold.flag_eq_reg == u_gate.flag_eq_reg);
-      assert (u_gold.sa_valid_reg == u_gate.sa_valid_reg);
-      assert (u_gold.sa_word_reg == u_gate.sa_word_reg);
-      assert (u_gold.sa_first_reg == u_gate.sa_first_reg);
-      assert (u_gold.sa_r1_reg == u_gate.sa_r1_reg);
-      assert (u_gold.sa_x_reg == u_gate.sa_x_reg);
-      assert (u_gold.sa_m_reg == u_gate.sa_m_reg);
-      assert (u_gold.sa_res_x_reg == u_gate.sa_res_x_reg);
-      assert (u_gold.sa_res_y_reg == u_gate.sa_res_y_reg);
-      assert (u_gold.sa_res_m_reg == u_gate.sa_res_m_reg);
-      assert (u_gold.carry2_reg == u_gate.carry2_reg);
-      assert (u_gold.top_bit_reg == u_gate.top_bit_reg);
-      assert (u_gold.m_top_reg == u_gate.m_top_reg);
-      assert (u_gold.acc_in_reg == u_gate.acc_in_reg);
-      assert (u_gold.acc_m_reg == u_gate.acc_m_reg);
-      assert (u_gold.sb_valid_reg == u_gate.sb_valid_reg);
-      assert (u_gold.sb_word_reg == u_gate.sb_word_reg);
-      assert (u_gold.sb_a_reg == u_gate.sb_a_reg);
-      assert (u_gold.sb_b_reg == u_gate.sb_b_reg);
-      assert (u_gold.sb_two_reg == u_gate.sb_two_reg);
-      assert (u_gold.hold_valid_reg == u_gate.hold_valid_reg);
-      assert (u_gold.hold_word_reg == u_gate.hold_word_reg);
-      assert (u_gold.hold_reg == u_gate.hold_reg);
-      assert (u_gold.zero_reg == u_gate.zero_reg);
-      assert (u_gold.dirty_reg == u_gate.dirty_reg);
-      assert (u_gold.dirty_top_reg == u_gate.dirty_top_reg);
-      assert (u_gold.buf_wr_en_reg == u_gate.buf_wr_en_reg);
-      assert (u_gold.buf_wr_addr_reg == u_gate.buf_wr_addr_reg);
-      assert (u_gold.buf_wr_data_reg == u_gate.buf_wr_data_reg);
+      assert (u_gold.u_datapath.tup_valid_reg == u_gate.u_datapath.tup_valid_reg);
+      assert (u_gold.u_datapath.tup_word_reg == u_gate.u_datapath.tup_word_reg);
+      assert (u_gold.u_datapath.tup_x_reg == u_gate.u_datapath.tup_x_reg);
+      assert (u_gold.u_datapath.tup_y_reg == u_gate.u_datapath.tup_y_reg);
+      assert (u_gold.u_datapath.tup_m_reg == u_gate.u_datapath.tup_m_reg);
+      assert (u_gold.u_datapath.tup_a_reg == u_gate.u_datapath.tup_a_reg);
+      assert (u_gold.u_datapath.tup_b_reg == u_gate.u_datapath.tup_b_reg);
+      assert (u_gold.u_datapath.tup_first_reg == u_gate.u_datapath.tup_first_reg);
+      assert (u_gold.u_datapath.carry1_reg == u_gate.u_datapath.carry1_reg);
+      assert (u_gold.u_datapath.sel_prev_reg == u_gate.u_datapath.sel_prev_reg);
+      assert (u_gold.u_datapath.flag_zero_reg == u_gate.u_datapath.flag_zero_reg);
+      assert (u_gold.u_datapath.flag_odd_reg == u_gate.u_datapath.flag_odd_reg);
+      assert (u_gold.u_datapath.flag_topnz_reg == u_gate.u_datapath.flag_topnz_reg);
+      assert (u_gold.u_datapath.flag_low_small_reg == u_gate.u_datapath.flag_low_small_reg);
+      assert (u_gold.u_datapath.flag_high_zero_reg == u_gate.u_datapath.flag_high_zero_reg);
+      assert (u_gold.u_datapath.flag_eq_reg == u_gate.u_datapath.flag_eq_reg);
+      assert (u_gold.u_datapath.sa_valid_reg == u_gate.u_datapath.sa_valid_reg);
+      assert (u_gold.u_datapath.sa_word_reg == u_gate.u_datapath.sa_word_reg);
+      assert (u_gold.u_datapath.sa_first_reg == u_gate.u_datapath.sa_first_reg);
+      assert (u_gold.u_datapath.sa_r1_reg == u_gate.u_datapath.sa_r1_reg);
+      assert (u_gold.u_datapath.sa_x_reg == u_gate.u_datapath.sa_x_reg);
+      assert (u_gold.u_datapath.sa_m_reg == u_gate.u_datapath.sa_m_reg);
+      assert (u_gold.u_datapath.sa_res_x_reg == u_gate.u_datapath.sa_res_x_reg);
+      assert (u_gold.u_datapath.sa_res_y_reg == u_gate.u_datapath.sa_res_y_reg);
+      assert (u_gold.u_datapath.sa_res_m_reg == u_gate.u_datapath.sa_res_m_reg);
+      assert (u_gold.u_datapath.carry2_reg == u_gate.u_datapath.carry2_reg);
+      assert (u_gold.u_datapath.top_bit_reg == u_gate.u_datapath.top_bit_reg);
+      assert (u_gold.u_datapath.m_top_reg == u_gate.u_datapath.m_top_reg);
+      assert (u_gold.u_datapath.acc_in_reg == u_gate.u_datapath.acc_in_reg);
+      assert (u_gold.u_datapath.acc_m_reg == u_gate.u_datapath.acc_m_reg);
+      assert (u_gold.u_datapath.sb_valid_reg == u_gate.u_datapath.sb_valid_reg);
+      assert (u_gold.u_datapath.sb_word_reg == u_gate.u_datapath.sb_word_reg);
+      assert (u_gold.u_datapath.sb_a_reg == u_gate.u_datapath.sb_a_reg);
+      assert (u_gold.u_datapath.sb_b_reg == u_gate.u_datapath.sb_b_reg);
+      assert (u_gold.u_datapath.sb_two_reg == u_gate.u_datapath.sb_two_reg);
+      assert (u_gold.u_datapath.hold_valid_reg == u_gate.u_datapath.hold_valid_reg);
+      assert (u_gold.u_datapath.hold_word_reg == u_gate.u_datapath.hold_word_reg);
+      assert (u_gold.u_datapath.hold_reg == u_gate.u_datapath.hold_reg);
+      assert (u_gold.u_buffer.zero_reg == u_gate.u_buffer.zero_reg);
+      assert (u_gold.u_buffer.dirty_reg == u_gate.u_buffer.dirty_reg);
+      assert (u_gold.u_buffer.dirty_top_reg == u_gate.u_buffer.dirty_top_reg);
+      assert (u_gold.u_buffer.zero_copy_reg == u_gate.u_buffer.zero_copy_reg);
+      assert (u_gold.u_buffer.dirty_copy_reg == u_gate.u_buffer.dirty_copy_reg);
+      assert (u_gold.u_buffer.dirty_top_copy_reg == u_gate.u_buffer.dirty_top_copy_reg);
+      assert (u_gold.u_buffer.buf_wr_en_reg == u_gate.u_buffer.buf_wr_en_reg);
+      assert (u_gold.u_buffer.buf_wr_addr_reg == u_gate.u_buffer.buf_wr_addr_reg);
+      assert (u_gold.u_buffer.buf_wr_data_reg == u_gate.u_buffer.buf_wr_data_reg);
       assert (u_gold.np_written_reg == u_gate.np_written_reg);
       assert (u_gold.fold_y_base_reg == u_gate.fold_y_base_reg);
-      assert (u_gold.fold_c_reg == u_gate.fold_c_reg);
-      assert (u_gold.fold_k_reg == u_gate.fold_k_reg);
-      assert (u_gold.fold_arg_bad_reg == u_gate.fold_arg_bad_reg);
-      assert (u_gold.sel_reg == u_gate.sel_reg);
-      assert (u_gold.wr_issue_reg == u_gate.wr_issue_reg);
-      assert (u_gold.wr_load_reg == u_gate.wr_load_reg);
-      assert (u_gold.wr_done_reg == u_gate.wr_done_reg);
-      assert (u_gold.rd_pending_reg == u_gate.rd_pending_reg);
-      assert (u_gold.port_valid_reg == u_gate.port_valid_reg);
-      assert (u_gold.port_write_reg == u_gate.port_write_reg);
-      assert (u_gold.port_addr_reg == u_gate.port_addr_reg);
-      assert (u_gold.port_wdata_reg == u_gate.port_wdata_reg);
-      assert (u_gold.out_word_valid_reg == u_gate.out_word_valid_reg);
-      assert (u_gold.out_word_reg == u_gate.out_word_reg);
-      assert (u_gold.out_digits_valid_reg == u_gate.out_digits_valid_reg);
-      assert (u_gold.out_digits_reg == u_gate.out_digits_reg);
-      assert (u_gold.acc_out_reg == u_gate.acc_out_reg);
+      assert (u_gold.u_datapath.fold_c_reg == u_gate.u_datapath.fold_c_reg);
+      assert (u_gold.u_datapath.fold_k_reg == u_gate.u_datapath.fold_k_reg);
+      assert (u_gold.u_datapath.fold_arg_bad_reg == u_gate.u_datapath.fold_arg_bad_reg);
+      assert (u_gold.u_datapath.sel_reg == u_gate.u_datapath.sel_reg);
+      assert (u_gold.u_port.wr_issue_reg == u_gate.u_port.wr_issue_reg);
+      assert (u_gold.u_port.wr_load_reg == u_gate.u_port.wr_load_reg);
+      assert (u_gold.u_port.wr_done_reg == u_gate.u_port.wr_done_reg);
+      assert (u_gold.u_port.rd_pending_reg == u_gate.u_port.rd_pending_reg);
+      assert (u_gold.u_port.port_valid_reg == u_gate.u_port.port_valid_reg);
+      assert (u_gold.u_port.port_write_reg == u_gate.u_port.port_write_reg);
+      assert (u_gold.u_port.port_addr_reg == u_gate.u_port.port_addr_reg);
+      assert (u_gold.u_port.port_wdata_reg == u_gate.u_port.port_wdata_reg);
+      assert (u_gold.u_residue.out_word_valid_reg == u_gate.u_residue.out_word_valid_reg);
+      assert (u_gold.u_residue.out_word_reg == u_gate.u_residue.out_word_reg);
+      assert (u_gold.u_residue.out_digits_valid_reg == u_gate.u_residue.out_digits_valid_reg);
+      assert (u_gold.u_residue.out_digits_reg == u_gate.u_residue.out_digits_reg);
+      assert (u_gold.u_residue.acc_out_reg == u_gate.u_residue.acc_out_reg);
       assert (u_gold.check_reg == u_gate.check_reg);
-      assert (u_gold.fold_in_reg == u_gate.fold_in_reg);
-      assert (u_gold.fold_m_reg == u_gate.fold_m_reg);
-      assert (u_gold.fold_out_reg == u_gate.fold_out_reg);
-      assert (u_gold.expected_reg == u_gate.expected_reg);
-      assert (u_gold.det_reg == u_gate.det_reg);
-      assert (u_gold.pass_step_reg == u_gate.pass_step_reg);
-      assert (u_gold.pass_q_reg == u_gate.pass_q_reg);
-      assert (u_gold.pass_final_reg == u_gate.pass_final_reg);
-      assert (u_gold.pass_diff_reg == u_gate.pass_diff_reg);
-      assert (u_gold.pass_expected_reg == u_gate.pass_expected_reg);
-      assert (u_gold.pass_det_reg == u_gate.pass_det_reg);
+      assert (u_gold.u_residue.fold_in_reg == u_gate.u_residue.fold_in_reg);
+      assert (u_gold.u_residue.fold_m_reg == u_gate.u_residue.fold_m_reg);
+      assert (u_gold.u_residue.fold_out_reg == u_gate.u_residue.fold_out_reg);
+      assert (u_gold.u_residue.expected_reg == u_gate.u_residue.expected_reg);
+      assert (u_gold.u_residue.det_reg == u_gate.u_residue.det_reg);
+      assert (u_gold.u_residue.pass_step_reg == u_gate.u_residue.pass_step_reg);
+      assert (u_gold.u_residue.pass_q_reg == u_gate.u_residue.pass_q_reg);
+      assert (u_gold.u_residue.pass_final_reg == u_gate.u_residue.pass_final_reg);
+      assert (u_gold.u_residue.pass_diff_reg == u_gate.u_residue.pass_diff_reg);
+      assert (u_gold.u_residue.pass_expected_reg == u_gate.u_residue.pass_expected_reg);
+      assert (u_gold.u_residue.pass_det_reg == u_gate.u_residue.pass_det_reg);
       // A read is presented only in a read pass of a supported operation,
       // so none is accepted while the tags are wiped.
-      assert (!u_gold.port_valid_reg || u_gold.port_write_reg
+      assert (!u_gold.u_port.port_valid_reg || u_gold.u_port.port_write_reg
               || ((u_gold.state_reg == 4'd1) && u_gold.supported_reg));
       assert ((u_gold.state_reg != 4'd2) || u_gold.supported_reg);
       assert (u_gold.op_hot_reg == (11'd1 << u_gold.op_reg));
@@ -301,11 +309,12 @@ module alu_miter #(
         assert (accepted_reg ? (u_gold.len_reg == u_gate.len_reg)
                                : ((u_gold.len_reg == 7'd0) && (u_gate.len_reg == 7'h7f)
                                   && ((u_gold.state_reg == 4'd7) || (u_gold.state_reg == 4'd0))
+                                  && !u_gold.owned_reg
                                   && (u_gold.op_reg == `OZP_ALU_COPY)
                                   && (u_gold.op_hot_reg == (11'd1 << `OZP_ALU_COPY))
                                   && (u_gold.word_reg == 8'd0)
                                   && (u_gold.tag0_word_reg == 8'd0) && (u_gold.tag1_word_reg == 8'd0)
-                                  && (u_gold.tag2_word_reg == 8'd0) && (u_gold.tup_word_reg == 8'd0)
+                                  && (u_gold.tag2_word_reg == 8'd0) && (u_gold.u_datapath.tup_word_reg == 8'd0)
                                   && (u_gold.pass_reg == 8'd0)));
       end
     end
