@@ -22,13 +22,18 @@ module ozp_aux_alu_sva (
     input logic        op_fold,
     input logic [1:0]  slot_role,
     input logic [7:0]  word_reg,
-    input logic [7:0]  read_words
+    input logic [7:0]  read_words,
+    input logic [3:0]  ctx_stop,
+    input logic        owned_reg
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_READ = 4'd1;
   localparam logic [3:0] ST_CHECK = 4'd5;
   localparam logic [3:0] ST_WRITE = 4'd4;
+  localparam logic [3:0] ST_RESP = 4'd6;
+  localparam logic [3:0] ST_ZERO = 4'd7;
+  localparam int STOP_ANSWER = 16;  // a presented store request waits for its grant first
   localparam logic [1:0] ROLE_X = 2'd0;
   localparam logic [1:0] ROLE_Y = 2'd1;
 
@@ -100,6 +105,21 @@ module ozp_aux_alu_sva (
                                  && sreq_addr == {ctx_reg, dst_reg + 12'(wr_done_reg)});
   a_last_word: assert property (sreq_valid && !sreq_write
                                 |-> word_last_reg == (word_reg == read_words - 8'd1));
+
+  // OWNERSHIP AND STOP
+  // An operation is owned from its accept to its answer, and the answer to a
+  // stopped owner comes within STOP_ANSWER cycles.
+  logic [4:0] stop_wait_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rsp_valid || !(owned_reg && ctx_stop[ctx_reg])) stop_wait_reg <= '0;
+    else if (stop_wait_reg != 5'h1f) stop_wait_reg <= stop_wait_reg + 5'd1;
+  end
+
+  a_owned_busy: assert property (owned_reg |-> state_reg != ST_IDLE && state_reg != ST_ZERO);
+  a_busy_owned: assert property (state_reg != ST_IDLE && state_reg != ST_ZERO && state_reg != ST_RESP
+                                 |-> owned_reg);
+  a_stop_answered: assert property (stop_wait_reg < 5'(STOP_ANSWER));
 
   // REQUEST AND RESPONSE
   a_rsp_pulse: assert property (rsp_valid |=> !rsp_valid);
