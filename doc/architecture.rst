@@ -76,6 +76,14 @@ contains ``ozp_exp_job`` (descriptor fields, job parameters and request lists)
 and ``ozp_exp_chains`` (watchdog bound, CRT and FOLD programs, ALU request
 select and the two chain engines).
 
+The auxiliary ALU keeps its request, control states and stuck rules in
+``ozp_aux_alu``. It contains ``ozp_alu_port`` (read issue, write pass and the
+store port register), ``ozp_alu_datapath`` (operand tuples, check flags, the
+two adders and the FOLD arguments), ``ozp_alu_buffer`` (working buffer with its
+write register, written range and wipe) and ``ozp_alu_residue`` (result and
+RDBL residue checks), beside ``ozp_alu_fold``, ``ozp_alu_nprime``,
+``ozp_alu_fprep`` and the shared multiplier ``ozp_alu_mul``.
+
 All shared constants are in ``rtl/ozp_defs.vh``. The top level ``ozp_pka`` only
 instantiates and connects the units. RAMs sit behind ``ozp_ram_sp`` and
 ``ozp_ram_2p`` (see Memories).
@@ -154,9 +162,20 @@ code. Both banks are scrubbed in parallel (2,048 cycles at the least).
 context *c* and ``ev_sec_cnt`` gives the number of corrected reads in the cycle.
 ``scrub_done[c]`` follows ``scrub_req[c]`` by at least 2,049 and at most 12,289
 cycles. No port is granted while ``rst_n`` is low. A syndrome that matches no
-column is reported as a double-bit error. A context can be accessed while it is
-scrubbed, and the order between such an access and the scrub is free (a read
-returns the old word or zero).
+column is reported as a double-bit error. No port should access a context while
+it is scrubbed. An access granted during the scrub is reported through
+``ded_ctx[c]`` like a double-bit error, so the job that made it fails its
+attempt, and the order between the access and the scrub stays free (a read
+returns the old word or zero). ``scrub_busy[c]`` is high from the cycle after
+``scrub_req[c]`` to the cycle of ``scrub_done[c]`` and while either bank of
+context *c* scrubs, and the fault manager offers a context for allocation only
+while it is low.
+
+Each bank keeps its scrub state (the busy flag and the word address) twice. If
+the copies disagree, the pass restarts from word 0 and the disagreement is
+reported through ``ded_ctx[c]`` once, because a restarted pass can zero words
+of a running job between its accesses. A single flip therefore neither skips
+a word nor ends a scrub early.
 
 Descriptor and completion (rings to DMA)
 ----------------------------------------
@@ -225,7 +244,10 @@ handshake without any store access. ``alu_rsp_det_range`` is set with it when
 the detection is the FOLD range check and the residue check passed, so the fault
 manager reports FAULT_RANGE for it and FAULT_RESIDUE for every other ALU
 detection. A result with ``alu_rsp_det`` set must not be used. Every operation takes a time that depends only on ``op``, ``len`` and
-``arg``, apart from store arbitration, never on the operand values.
+``arg``, apart from store arbitration, never on the operand values. The ALU
+also sees ``fm_stop`` of every context, and an operation whose context is
+stopped is answered with ``alu_rsp_det`` within a few cycles (see Stuck state
+below).
 
 After every operation the operand registers are cleared and the working
 buffer is wiped from word 0 up to the highest word the operation wrote, with
@@ -837,7 +859,7 @@ covers the old-word rule, the hold, and the address range.
      - 256 × 64
      - 2
    * - ALU working buffer
-     - ``ozp_aux_alu``
+     - ``ozp_alu_buffer``
      - 130 × 64
      - 2
 
@@ -1102,28 +1124,37 @@ result from the buffer to the store in a write pass.
   taken from the write register that drives the RAM, so a word written at a
   wrong address is wiped as well. Reset and a stuck operation set that address
   to the last word, because the RAM keeps its words through a reset.
+* The written flag, the highest address and the wipe counter are kept twice.
+  Copies of the address that disagree wipe the whole buffer, and counters that
+  disagree restart the wipe over the whole buffer.
 
 Stuck state
 -----------
 
 We end an operation whose control state is stuck, so that a single upset in
 the ALU cannot hold every context at its ALU grant. The ALU counts the cycles
-spent in its current state. A state code outside the defined set, or any state
-other than idle and wipe held for 4,096 cycles, is taken as stuck. No healthy
-operation comes near that limit, because the longest state is the read pass
-of a 127-word CMP, at most 1,524 cycles when every access waits five cycles.
+spent in its current state, and it keeps a flag for an accepted operation that
+is not yet answered. The operation is ended when:
 
-* A store request already presented is let through its handshake first.
-* When an accepted operation has not been answered, the ALU answers it with
-  ``alu_rsp_det`` set and ``alu_rsp_det_range`` clear. The fault manager
-  counts it as a residue detection, and the owner is retried or failed.
-* In every case the full 131-cycle wipe follows, and the ALU returns to idle.
-  A code outside the set with no operation held is wiped without an answer.
+* the state code is outside the defined set,
+* any state other than idle and wipe is held for 4,096 cycles,
+* the owner's context is stopped (``fm_stop``), because its drain waits for
+  the answer,
+* a busy state is reached with no accepted operation, or an accepted operation
+  finds the ALU in idle or wipe. Both come only from a flip.
 
-Note that a flip that moves the idle state to another defined state is not
-always caught this way. From the drain, Newton, write, check or response state
-the ALU can write over the last operation's destination and answer that
-operation's context, which does not expect an answer.
+No healthy operation comes near the 4,096-cycle limit, because the longest
+state is the read pass of a 127-word CMP, at most 1,524 cycles when every
+access waits five cycles.
+
+A store request already presented is let through its handshake first, and no
+further store request is made. The ALU then answers ``ctx_reg`` with
+``alu_rsp_det`` set and ``alu_rsp_det_range`` clear, runs the full 131-cycle
+wipe and returns to idle. No request is accepted until the answer is given.
+The fault manager counts the answer as a residue detection when the context
+is running, so a flip that moved an idle ALU into a busy state retries the
+last owner's job, whatever the spurious state could have touched. An answer to
+a stopped or idle context is not counted.
 
 Checks
 ------

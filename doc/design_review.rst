@@ -192,8 +192,8 @@ Review of detection and recovery
      - ``fault_retry_load``, ``fault_load_slverr``
    * - An ALU left busy by a flip, with no operation or with one that never answers, hangs every context. The watchdog count stops while a context waits for the ALU grant, and the drain waits for the ALU's answer.
      - high
-     - An unused state, or any state other than idle and wipe held for 4,096 cycles, ends the operation with a detection answer and a full wipe. Ending an operation on the owner's ``fm_stop`` is not built (listed in the README).
-     - ALU unit cases ``stuck_state`` and ``wipe_length``
+     - An unused state, any state other than idle and wipe held for 4,096 cycles, or a stop of the owner's context ends the operation with a detection answer and a full wipe. The ALU sees ``fm_stop`` of every context and answers a stopped owner within a few cycles, so the drain no longer waits for the operation.
+     - ALU unit cases ``stuck_state`` and ``wipe_length``; top-level fault cases ``fault_alu_stop`` (CMD.ABORT in the middle of R², answer one cycle after the stop against 6,377 before), ``fault_alu_stuck`` (write count past its length, dwell limit) and ``fault_alu_illegal`` (unused state code)
    * - CMD.ABORT or CMD.RESET during the drain of a first-attempt detection is followed by ``fm_retry``, because the retry rule matches first. ABORTED is lost, or the ring reset waits for a whole second attempt.
      - medium
      - None needed in the RTL, which already lets an abort during a drain set ABORTED and blocks the restart. The interface note now states the outcome.
@@ -208,8 +208,8 @@ Review of detection and recovery
      - ``fault_fm_stop_flip``
    * - A flip of ``ctx_clean`` in the middle of a scrub lets a new job load into the context. The order between its accesses and the scrub is free, so the scrub zeroes X after CHECK X has passed, and a MODEXP completes OK with its low windows read as zero.
      - high
-     - Open. A job's access to a context being scrubbed is a detection, allocation also needs the store's scrub-busy flag low, and the scrubber's word counter is duplicated.
-     - none yet (open, listed in the README)
+     - A context is offered for allocation only while the store's scrub-busy flag is low, and an allocation always makes the pool state busy. A store access granted to a context while it is scrubbed is reported like a double-bit error (FAULT_ECC, counted in CNT_ECC_UNC). Each bank keeps its scrub state twice, and copies that disagree restart the pass and report it once.
+     - top-level fault cases ``fault_scrub_pool`` (pool state flipped to CLEAN in the scrub, the waiting job got BAD_SIZE before), ``fault_scrub_alloc`` (``ctx_clean`` held for one cycle, FAULT_ECC after the retry, BAD_SIZE before) and ``fault_scrub_word`` (scrub address jumps over n', N and X); ``make formal`` proof ``fault_ctx_scrub``
    * - The descriptor held through the job has no protection. A flip of PTR_RESULT writes the result over another buffer with OK, and flips of X_BITS, WINDOW, TAG or INDEX give a wrong result or record. The retry uses the same held copy, and the ring entry may already be reused.
      - high
      - Open. The held descriptor carries SECDED per 64-bit field, decoded at each use, and a double error ends the job with FAULT_ECC. The DMA's command registers carry parity, checked before the first AR or AW.
@@ -226,3 +226,15 @@ Review of detection and recovery
      - medium
      - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
      - none yet (open, listed in the README)
+   * - A flip moves the idle ALU to the write or drain state right after R² is written. The spurious write pass zeroes R² in the store and answers a context that expects nothing, so a MODEXP completes OK with a result of 0.
+     - high
+     - A busy state with no accepted operation, or an accepted operation in idle or wipe, is taken as stuck. The ALU answers the last owner with a detection before any store write and wipes its whole buffer, and it takes no request before that answer, so the owner retries.
+     - top-level fault cases ``fault_alu_idle`` (idle to write) and ``fault_alu_idle_drain`` (idle to drain), OK with RETRIED; ALU unit case ``stuck_state`` (every idle flip answered once with a detection)
+   * - A flip of the ALU's highest written word or of its wipe counter ends the wipe early or skips words, so parts of an operation's values stay in the working buffer.
+     - medium
+     - The written flag, the highest written word and the wipe counter are kept twice. Copies of the word that disagree wipe the whole buffer, and counters that disagree restart the wipe over the whole buffer.
+     - top-level fault cases ``fault_alu_wipe_top`` and ``fault_alu_wipe_count``, which read every buffer word once the ALU is idle again (7 and 4 words left before)
+   * - A DMA burst of a context in the cycle of its watchdog start got no WD_ALLOW, so that job's bound was one allowance short.
+     - low
+     - The bound loaded at the start includes the allowance of a burst in the same cycle.
+     - top-level fault case ``fault_burst_at_start`` (bound checked against the architecture note's plus one WD_ALLOW); ``make formal`` proof ``fault_ctx_wdog``

@@ -162,7 +162,7 @@ Global registers
      - CNT_ECC_UNC
      - RO
      - 0
-     - Store reads and staged result words with a double-bit error
+     - Store reads and staged result words with a double-bit error, and store accesses to a context while it is scrubbed
    * - 0x038
      - CNT_RESIDUE
      - RO
@@ -675,7 +675,8 @@ and the job still ends as aborted. Detections while the context is stopped
 release other than a staged double-bit error, are not counted and do not set
 FAULT. The watchdog does not count while the context is stopped. CNT_ECC_UNC is
 the exception to all of this, since it counts every store read and staged word
-with a double-bit error.
+with a double-bit error and every store access to a context while it is
+scrubbed.
 
 The residue class includes every row and beat check of the array: the row count
 of a product, the beat counts at the wrap FIFO's entry and at element 0, and the

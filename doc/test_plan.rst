@@ -316,9 +316,37 @@ Injection points
      - 64
      - ``fault_result_buffer``
    * - 30
-     - ``u_aux_alu.sa_r1_reg`` (the ALU's first adder result, outside the array), polled with ``sa_valid_reg``, ``op_reg`` and ``ctx_reg``
+     - ``u_aux_alu.u_datapath.sa_r1_reg`` (the ALU's first adder result, outside the array), polled with ``sa_valid_reg``, ``op_reg`` and ``ctx_reg``
      - 64
      - ``fault_alu_once``, ``fault_alu_twice``
+   * - 80
+     - ``u_aux_alu.state_reg``, polled with the ALU's state, ownership, context, operation, ``fm_stop`` and ``alu_rsp_valid``
+     - 4
+     - ``fault_alu_stop`` (poll only), ``fault_alu_idle``, ``fault_alu_illegal``
+   * - 81, 82
+     - ``u_aux_alu.u_buffer.dirty_top_reg`` and ``zero_reg`` (highest written word, wipe counter)
+     - 8
+     - ``fault_alu_wipe_top``, ``fault_alu_wipe_count``
+   * - 83
+     - ``u_aux_alu.u_port.wr_done_reg`` (words written by the write pass)
+     - 8
+     - ``fault_alu_stuck``
+   * - 84
+     - ``u_fault_mgr.g_ctx[i].u_ctx.pool_reg``
+     - 2
+     - ``fault_scrub_pool``
+   * - 85
+     - ``ctx_clean``, held for one cycle
+     - 4
+     - ``fault_scrub_alloc``
+   * - 86
+     - ``u_opstore.gen_bank[b].u_bank.scrub_word_reg`` (b 0 or 1)
+     - 11
+     - ``fault_scrub_word``
+   * - 87
+     - ``dma_burst``, held for one cycle
+     - 4
+     - ``fault_burst_at_start``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -475,6 +503,45 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_length_check_counts``
      - the flip of ``fault_length_check``
      - the LENGTH detection counted once in CNT_RESIDUE (the row-count check of the interface), INT_STATUS.FAULT, OK with RETRIED
+
+Points 80 to 87 are served through their own DPI calls by the cases in
+``dv/tb/alu_fault_tests.cpp``, which also ask the bound module for the nonzero
+words of the ALU working buffer and of every store bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Case
+     - Fault
+     - Expected
+   * - ``fault_alu_stop``
+     - CMD.ABORT of the ring while the ALU forms R² of a 32-word MODEXP
+     - the ALU answers within 16 cycles of the context's ``fm_stop``, ABORTED, the ring's next job OK, the ALU working buffer zero
+   * - ``fault_alu_idle``, ``fault_alu_idle_drain``
+     - the idle ALU moved to the write or drain state in the first idle cycle after R²
+     - one ALU detection before any store write, CNT_RESIDUE 1, OK with RETRIED and the model's result
+   * - ``fault_alu_illegal``
+     - an unused state code in the read pass of R²
+     - CNT_RESIDUE 1, OK with RETRIED
+   * - ``fault_alu_stuck``
+     - bit 7 of the write count of R², so the write pass never ends
+     - the dwell limit answers with a detection, CNT_RESIDUE 1, OK with RETRIED, the buffer zero afterwards
+   * - ``fault_alu_wipe_top``, ``fault_alu_wipe_count``
+     - the highest written word cleared in the response cycle of R², or the wipe counter moved from 1 to 5
+     - every buffer word zero once the ALU is idle, OK without RETRIED
+   * - ``fault_scrub_pool``
+     - the pool state of the scrubbed context moved from SCRUB to CLEAN while the other three contexts are busy and a job waits
+     - the job is allocated only after the scrub, OK without RETRIED
+   * - ``fault_scrub_alloc``
+     - ``ctx_clean`` of the scrubbed context held high for one cycle, 20 cycles into its scrub, while a job waits
+     - the job goes to the scrubbed context, its accesses during the scrub are counted in CNT_ECC_UNC, FAULT_ECC with RETRIED and no result byte written
+   * - ``fault_scrub_word``
+     - the scrub address of bank 0 moved from 0x410 to 0x510 after a MODEXP
+     - both banks zero after the scrub, one CNT_ECC_UNC count for the restart
+   * - ``fault_burst_at_start``
+     - ``dma_burst`` of the context held high in the cycle of its ``wd_start``
+     - the bound is the architecture note's plus one WD_ALLOW
 
 The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
 ring 0, so that the staging buffer has held and dropped a result before the
