@@ -216,8 +216,8 @@ module ozp_fault_ctx_live #(
       attempt_reg       <= 1'b1;
       attempts_reg      <= open_reg ? attempts_reg + 2'd1 : 2'd1;
       retries_reg       <= open_reg ? retries_reg : 2'd0;
-      bursts_reg        <= 2'd0;
-      attempt_bound_reg <= wd_bound[15:0];
+      bursts_reg        <= dma_burst ? 2'd1 : 2'd0;
+      attempt_bound_reg <= wd_bound[15:0] + (dma_burst ? wd_allow[15:0] : 16'd0);
       first_bound_reg   <= open_reg ? attempt_bound_reg : 16'd0;
       counted_reg       <= 16'd0;
       idle_reg          <= 16'd0;
