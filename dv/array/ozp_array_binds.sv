@@ -73,3 +73,32 @@ bind ozp_mont_array ozp_array_prm_drop #(
     .pe_prm_valid(pe_prm_valid),
     .pe_prm_ready(pe_prm_ready)
 );
+
+// IDLE CYCLES BY CAUSE
+bind ozp_mont_array ozp_array_idle_probe #(
+    .NUM_PE(NUM_PE)
+) u_idle_probe (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pe_in_valid    (pe_in_valid),
+    .pe_in_result   (pe_in_result),
+    .link_chain     (link_chain),
+    .pe_out_valid   (pe_out_valid),
+    .pe_out_result  (pe_out_result),
+    .wrap_req       (u_wrap.req),
+    .wrap_pick      (u_wrap.pick),
+    .wrap_push      (u_wrap.push),
+    .wrap_run_active(u_wrap.run_active_reg),
+    .wrap_occ_free  (u_wrap.occ_reg <= 2),
+    .wrap_pick_free (u_wrap.pick_offset <= 2),
+    .slot_active    ({g_slot[1].u_slot.u_issue.active, g_slot[0].u_slot.u_issue.active}),
+    .slot_issuing   ({g_slot[1].u_slot.u_issue.issuing_reg, g_slot[0].u_slot.u_issue.issuing_reg}),
+    .slot_row0_open ({!g_slot[1].u_slot.u_issue.inj_started_reg &&
+                      !g_slot[1].u_slot.u_issue.chained_reg,
+                      !g_slot[0].u_slot.u_issue.inj_started_reg &&
+                      !g_slot[0].u_slot.u_issue.chained_reg}),
+    .slot_prev_begun({g_slot[1].u_slot.u_issue.cnt_rstart == g_slot[1].u_slot.u_issue.cnt_issued_reg,
+                      g_slot[0].u_slot.u_issue.cnt_rstart == g_slot[0].u_slot.u_issue.cnt_issued_reg}),
+    .slot_written_ok({g_slot[1].u_slot.u_issue.inj_ok, g_slot[0].u_slot.u_issue.inj_ok}),
+    .slot_holds     (slot_holds)
+);

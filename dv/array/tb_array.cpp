@@ -28,6 +28,27 @@ extern "C" void ozp_array_drop_done() {
   drop_fired = true;
 }
 
+// IDLE ELEMENT-CYCLES BY CAUSE, FROM THE BOUND PROBE
+namespace {
+constexpr int kIdleCauses = 11;
+const char* const kIdleCauseNames[kIdleCauses] = {
+    "",           "result_exit", "chain_shift", "gap_hold",   "entry_wait", "prev_result",
+    "written",    "row0_params", "ring_short",  "no_chain",   "fifo_path"};
+constexpr uint64_t kIdleLag = 3;  // the probe reports a cycle three cycles after it
+struct IdleEvent {
+  uint64_t cycle;
+  int cause;
+  int count;
+};
+const Bench* idle_bench = nullptr;  // set while a busy run is logged
+std::vector<IdleEvent> idle_log;
+}  // namespace
+
+extern "C" void ozp_array_idle(int cause, int count) {
+  if (idle_bench != nullptr && cause > 0 && cause < kIdleCauses)
+    idle_log.push_back({idle_bench->cycle() - kIdleLag, cause, count});
+}
+
 namespace {
 
 // CHAIN RECIPES
@@ -584,6 +605,7 @@ void test_measure(Suite& suite, Bench& bench) {
     uint64_t cycles = 0;
     uint64_t busy = 0;
     uint64_t work = 0;
+    uint64_t idle[kIdleCauses] = {};
   };
   auto busy_once = [&](const char* name, const std::vector<std::pair<int, int>>& chains) {
     std::vector<std::shared_ptr<Chain>> all;
@@ -594,7 +616,10 @@ void test_measure(Suite& suite, Bench& bench) {
       bench.enqueue(static_cast<int>(s), chain);
     }
     uint64_t busy0 = bench.busy();
+    idle_log.clear();
+    idle_bench = &bench;
     bench.run(chain_budget(all));
+    idle_bench = nullptr;
     BusyRun run;
     uint64_t first = ~0ull, last = 0;
     for (auto& c : all) {
@@ -605,6 +630,8 @@ void test_measure(Suite& suite, Bench& bench) {
     }
     run.cycles = last - first + 1;
     run.busy = bench.busy() - busy0;
+    for (const IdleEvent& event : idle_log)
+      if (event.cycle >= first && event.cycle <= last) run.idle[event.cause] += event.count;
     if (run.busy < run.work)
       bench.fail("%s: busy_count rose by %llu, below the %llu element cycles of work", name,
                  static_cast<unsigned long long>(run.busy),
@@ -628,6 +655,19 @@ void test_measure(Suite& suite, Bench& bench) {
       bench.fail("%s: the longer run took no more cycles than the shorter", name);
     printf("  MEASURE busy %s: steady fraction %.4f, whole-run fraction %.4f over %llu cycles\n",
            name, steady, whole, static_cast<unsigned long long>(two.cycles));
+
+    // Idle element-cycles from first START to last chain_done, per product of every chain
+    double per_steady = static_cast<double>(kBusyLong - kBusyShort) * lengths.size();
+    double per_whole = static_cast<double>(kBusyLong) * lengths.size();
+    printf("  MEASURE idle element-cycles %s by cause, steady per product / whole run per product:",
+           name);
+    for (int c = 1; c < kIdleCauses; c++) {
+      if (two.idle[c] == 0 && one.idle[c] == 0) continue;
+      double steady_c = (static_cast<double>(two.idle[c]) - static_cast<double>(one.idle[c])) /
+                        per_steady;
+      printf(" %s %.2f/%.2f", kIdleCauseNames[c], steady_c, two.idle[c] / per_whole);
+    }
+    printf("\n");
     return steady;
   };
 
@@ -646,7 +686,9 @@ void test_measure(Suite& suite, Bench& bench) {
   report(suite, bench, "busy_interleaved_33");
 
   busy_run("L=33 chain beside L=17 chain", {33, 17});
+  busy_run("one L=17 chain", {17});
   busy_run("one L=33 chain", {33});
+  busy_run("one L=65 chain", {65});
   report(suite, bench, "measure");
 }
 
