@@ -139,9 +139,14 @@ module ozp_mont_wrap #(
   reg     [    LW:0] block_reg;  // the same, plus the hold after a shifted round
   wire    [    LW:0] occ_step;
   wire    [    LW:0] block_step;
-  wire    [    LW:0] entry_offset;
-  wire    [    LW:0] entry_end;
-  wire               entry_gap;
+  reg     [    LW:0] row_span       [0:NS-1];  // beats plus the idle cycle of a two-word row
+  reg     [    LW:0] cut_end        [0:NS-1];
+  reg     [    LW:0] cut_block      [0:NS-1];
+  reg     [    LW:0] pick_end       [0:NS-1];
+  reg     [    LW:0] queued_block   [0:NS-1];
+  reg     [    LW:0] first_block    [0:NS-1];
+  wire    [    LW:0] pick_occ;
+  wire    [    LW:0] pick_block;
 
   // CUT-THROUGH AND SHORT WAITS
   wire               fifo_empty;
@@ -209,15 +214,11 @@ module ozp_mont_wrap #(
   reg     [  NS-1:0] shared_reg;
   reg     [    LW:0] bound_after    [0:NS-1];
   reg     [  NS-1:0] shared_next;
-  wire    [    LW:0] cut_bound;
   wire               pick_slot;
-  wire    [    LW:0] pick_bound;
   wire               pick_shared;
   wire    [    LW:0] pick_offset;
   wire               entry_valid;
   wire               entry_slot;
-  wire    [    LW:0] entry_bound;
-  wire    [  LW-1:0] entry_len;
   wire               entry_queued;
   reg     [  LW-1:0] entry_next;
   reg     [  LW-1:0] next_queued    [0:NS-1];
@@ -245,7 +246,6 @@ module ozp_mont_wrap #(
   // whose read takes three cycles.
   assign fifo_empty = (wr_ptr_reg == rd_ptr_reg);
   assign cut_len    = len[in_slot*LW+:LW];
-  assign cut_bound  = bound_reg[in_slot];
   // The offsets are compared per slot before the slot of the arriving beat
   // picks one, to keep the path from the last element to element 0 short.
   always @(*) begin
@@ -563,13 +563,10 @@ module ozp_mont_wrap #(
   // The candidates' flags are registered per slot, because a cut-through
   // decision feeds element 0 in the same cycle.
   assign pick_slot = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
-  assign pick_bound = (grant_id == SRC_WRAP) ? bound_reg[desc_slot] : {(LW + 1) {1'b0}};
   assign pick_shared = (grant_id == SRC_WRAP) && shared_reg[desc_slot];
 
   assign entry_valid = cut_start || pick;
   assign entry_slot = cut_start ? in_slot : pick_slot;
-  assign entry_bound = cut_start ? cut_bound : pick_bound;
-  assign entry_len = len[entry_slot*LW+:LW];
   assign entry_queued = cut_start || (grant_id == SRC_WRAP);
 
   // Every outcome is worked out per entering slot from registers and lengths,
@@ -610,21 +607,37 @@ module ozp_mont_wrap #(
     end
   end
 
-  // A new row's beats go out from entry_offset on, and the cycle after its
-  // last beat (and its idle cycle) is counted from the next cycle.
-  assign entry_offset = cut_start ? cut_offset : PICK_DELAY;
-  assign entry_end = entry_offset + {1'b0, entry_len} - 1'b1 +
-                     {{LW{1'b0}}, (entry_len == {{(LW - 2) {1'b0}}, 2'd2})};
-  assign entry_gap = entry_bound[LW];
+  // A new row's beats go out from its offset on, and the cycle after its last
+  // beat (and its idle cycle) is counted from the next cycle. The outcomes
+  // are formed per slot and per source from registers and lengths, so the
+  // beat flags from the last element only select among them.
+  always @(*) begin
+    for (k = 0; k < NS; k = k + 1) begin
+      row_span[k]     = {1'b0, len[k*LW+:LW]} - 1'b1 +
+                        {{LW{1'b0}}, (len[k*LW+:LW] == {{(LW - 2) {1'b0}}, 2'd2})};
+      cut_end[k]      = slot_offset[k] + row_span[k];
+      pick_end[k]     = PICK_DELAY + row_span[k];
+      cut_block[k]    = bound_reg[k][LW] ? cut_end[k] + CHAIN_GAP :
+                        (block_step > cut_end[k]) ? block_step : cut_end[k];
+      queued_block[k] = bound_reg[k][LW] ? pick_end[k] + CHAIN_GAP :
+                        (block_step > pick_end[k]) ? block_step : pick_end[k];
+      first_block[k]  = (block_step > pick_end[k]) ? block_step : pick_end[k];
+    end
+  end
+
+  assign pick_occ   = pick_end[pick_slot];
+  assign pick_block = (grant_id == SRC_WRAP) ? queued_block[desc_slot] : first_block[pick_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       occ_reg   <= {(LW + 1) {1'b0}};
       block_reg <= {(LW + 1) {1'b0}};
-    end else if (entry_valid) begin
-      occ_reg   <= entry_end;
-      block_reg <= entry_gap ? entry_end + CHAIN_GAP :
-                   (block_step > entry_end) ? block_step : entry_end;
+    end else if (cut_start) begin
+      occ_reg   <= cut_end[in_slot];
+      block_reg <= cut_block[in_slot];
+    end else if (pick) begin
+      occ_reg   <= pick_occ;
+      block_reg <= pick_block;
     end else if (issue) begin
       // A queued row that runs longer than its length keeps the entry busy
       occ_reg   <= (occ_step < PICK_DELAY) ? PICK_DELAY : occ_step;
