@@ -89,8 +89,8 @@ bind ozp_mont_array ozp_array_idle_probe #(
     .wrap_pick      (u_wrap.pick),
     .wrap_push      (u_wrap.push),
     .wrap_run_active(u_wrap.run_active_reg),
-    .wrap_occ_free  (u_wrap.occ_reg <= 2),
-    .wrap_pick_free (u_wrap.pick_offset <= 2),
+    .wrap_occ_free  (u_wrap.u_entry.occ_reg <= 2),
+    .wrap_pick_free (u_wrap.pick_ok),
     .slot_active    ({g_slot[1].u_slot.u_issue.active, g_slot[0].u_slot.u_issue.active}),
     .slot_issuing   ({g_slot[1].u_slot.u_issue.issuing_reg, g_slot[0].u_slot.u_issue.issuing_reg}),
     .slot_row0_open ({!g_slot[1].u_slot.u_issue.inj_started_reg &&
