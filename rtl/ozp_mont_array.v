@@ -71,6 +71,8 @@ module ozp_mont_array #(
   wire    [NUM_PE*64-1:0] pe_in_b;
   wire    [NUM_PE*64-1:0] pe_in_n;
   wire    [NUM_PE*64-1:0] pe_in_t;
+  wire    [   NUM_PE-1:0] pe_in_chain;
+  wire    [NUM_PE*64-1:0] pe_in_word;
   wire    [   NUM_PE-1:0] pe_out_valid;
   wire    [   NUM_PE-1:0] pe_out_slot;
   wire    [   NUM_PE-1:0] pe_out_first;
@@ -79,13 +81,18 @@ module ozp_mont_array #(
   wire    [NUM_PE*64-1:0] pe_out_b;
   wire    [NUM_PE*64-1:0] pe_out_n;
   wire    [NUM_PE*64-1:0] pe_out_t;
+  wire    [   NUM_PE-1:0] pe_link_valid;
+  wire    [   NUM_PE-1:0] pe_link_slot;
+  wire    [   NUM_PE-1:0] pe_link_first;
+  wire    [   NUM_PE-1:0] pe_link_result;
+  // The last element has no link after it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [   NUM_PE-1:0] pe_link_last;
+  wire    [NUM_PE*64-1:0] pe_link_n;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_word_valid;
   wire    [   NUM_PE-1:0] pe_word_slot;
   wire    [   NUM_PE-1:0] pe_word_first;
-  // The last element's word_last has no link after it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [   NUM_PE-1:0] pe_word_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   // The B word at word time is kept for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [NUM_PE*64-1:0] pe_word_b;
@@ -243,14 +250,22 @@ module ozp_mont_array #(
       .det      (wrap_det)
   );
 
-  assign pe_in_result[0] = 1'b0;
-  assign link_chain[0]   = 1'b0;
+  assign pe_in_result[0]   = 1'b0;
+  assign pe_in_chain[0]    = 1'b0;
+  assign pe_in_word[0+:64] = 64'd0;
+  assign link_chain[0]     = 1'b0;
 
   // RESULT WORD 0 OF EACH SLOT
   // A slot arms a chained first row only before its previous result begins.
+  // The window covers the cycle of the link hit and the one after it, up to
+  // the cycle in which the slot sees word 0 at its tap, so an arm can never
+  // come after the hit it waits for.
   always @(*) begin
     res_begin = {NS{1'b0}};
     for (p = 0; p < NUM_PE; p = p + 1) begin
+      if (pe_link_valid[p] && pe_link_result[p] && pe_link_first[p]) begin
+        res_begin[pe_link_slot[p]] = 1'b1;
+      end
       if (pe_word_valid[p] && pe_word_result[p] && pe_word_first[p]) begin
         res_begin[pe_word_slot[p]] = 1'b1;
       end
@@ -262,8 +277,9 @@ module ozp_mont_array #(
     for (gp = 0; gp < NUM_PE; gp = gp + 1) begin : g_pe
       if (gp > 0) begin : g_link
         // A chained first row takes the result words of the element before
-        // as its B stream, two cycles after the result beats, and replaces
-        // them on the link. Its T words are zero.
+        // as its B stream and replaces the result beats on the link, one
+        // cycle behind them. Each B word enters the element a cycle after
+        // its beat, on in_word. Its T words are zero.
         wire [NS-1:0] hit;
         wire          chain_start;
         wire          chain_on;
@@ -273,8 +289,8 @@ module ozp_mont_array #(
         reg  [   1:0] t_zero_reg;
 
         for (gs = 0; gs < NS; gs = gs + 1) begin : g_hit
-          assign hit[gs] = chain_arm[gs] && pe_word_valid[gp-1] && pe_word_result[gp-1] &&
-                           pe_word_first[gp-1] && (pe_word_slot[gp-1] == gs) &&
+          assign hit[gs] = chain_arm[gs] && pe_link_valid[gp-1] && pe_link_result[gp-1] &&
+                           pe_link_first[gp-1] && (pe_link_slot[gp-1] == gs) &&
                            ({{(32 - PE_W) {1'b0}}, chain_pe[gs*PE_W+:PE_W]} == gp);
         end
         assign chain_start = (hit != {NS{1'b0}});
@@ -289,7 +305,7 @@ module ozp_mont_array #(
           end else begin
             t_zero_reg <= {t_zero_reg[0], chain_on};
             if (chain_on) begin
-              chain_active_reg <= !pe_word_last[gp-1];
+              chain_active_reg <= !pe_link_last[gp-1];
               chain_slot_reg   <= chain_slot;
             end
           end
@@ -298,13 +314,15 @@ module ozp_mont_array #(
         assign link_chain[gp] = chain_on;
         assign pe_in_valid[gp] = chain_on || pe_out_valid[gp-1];
         assign pe_in_slot[gp] = chain_on ? chain_slot : pe_out_slot[gp-1];
-        assign pe_in_first[gp] = chain_on ? pe_word_first[gp-1] : pe_out_first[gp-1];
-        assign pe_in_last[gp] = chain_on ? pe_word_last[gp-1] : pe_out_last[gp-1];
+        assign pe_in_first[gp] = chain_on ? pe_link_first[gp-1] : pe_out_first[gp-1];
+        assign pe_in_last[gp] = chain_on ? pe_link_last[gp-1] : pe_out_last[gp-1];
         assign pe_in_result[gp] = !chain_on && pe_out_result[gp-1];
+        assign pe_in_chain[gp] = chain_on;
 
-        assign pe_in_b[gp*64+:64] = chain_on ? pe_out_t[(gp-1)*64+:64] : pe_out_b[(gp-1)*64+:64];
-        assign pe_in_n[gp*64+:64] = chain_on ? pe_word_n[(gp-1)*64+:64] : pe_out_n[(gp-1)*64+:64];
+        assign pe_in_b[gp*64+:64] = pe_out_b[(gp-1)*64+:64];
+        assign pe_in_n[gp*64+:64] = chain_on ? pe_link_n[(gp-1)*64+:64] : pe_out_n[(gp-1)*64+:64];
         assign pe_in_t[gp*64+:64] = t_zero_reg[1] ? 64'd0 : pe_out_t[(gp-1)*64+:64];
+        assign pe_in_word[gp*64+:64] = pe_out_t[(gp-1)*64+:64];
       end
 
       ozp_mont_pe #(
@@ -325,6 +343,8 @@ module ozp_mont_array #(
           .in_b       (pe_in_b[gp*64+:64]),
           .in_n       (pe_in_n[gp*64+:64]),
           .in_t       (pe_in_t[gp*64+:64]),
+          .in_chain   (pe_in_chain[gp]),
+          .in_word    (pe_in_word[gp*64+:64]),
           .out_valid  (pe_out_valid[gp]),
           .out_slot   (pe_out_slot[gp]),
           .out_first  (pe_out_first[gp]),
@@ -333,10 +353,15 @@ module ozp_mont_array #(
           .out_b      (pe_out_b[gp*64+:64]),
           .out_n      (pe_out_n[gp*64+:64]),
           .out_t      (pe_out_t[gp*64+:64]),
+          .link_valid (pe_link_valid[gp]),
+          .link_slot  (pe_link_slot[gp]),
+          .link_first (pe_link_first[gp]),
+          .link_last  (pe_link_last[gp]),
+          .link_result(pe_link_result[gp]),
+          .link_n     (pe_link_n[gp*64+:64]),
           .word_valid (pe_word_valid[gp]),
           .word_slot  (pe_word_slot[gp]),
           .word_first (pe_word_first[gp]),
-          .word_last  (pe_word_last[gp]),
           .word_result(pe_word_result[gp]),
           .word_b     (pe_word_b[gp*64+:64]),
           .word_n     (pe_word_n[gp*64+:64]),

@@ -24,6 +24,10 @@ module ozp_mont_pe #(
     input wire [63:0] in_n,
     input wire [63:0] in_t,       // two cycles after its beat
 
+    // CHAINED FIRST ROW
+    input wire        in_chain,  // the beat's B word comes on in_word one cycle later
+    input wire [63:0] in_word,
+
     // COLUMN BEATS OUT
     output wire        out_valid,
     output wire        out_slot,
@@ -34,11 +38,18 @@ module ozp_mont_pe #(
     output wire [63:0] out_n,
     output wire [63:0] out_t,
 
+    // BEAT ONE CYCLE BEFORE WORD TIME, FOR A CHAINED ROW
+    output wire        link_valid,
+    output wire        link_slot,
+    output wire        link_first,
+    output wire        link_last,
+    output wire        link_result,
+    output wire [63:0] link_n,
+
     // WHOLE BEAT AT WORD TIME
     output wire        word_valid,
     output wire        word_slot,
     output wire        word_first,
-    output wire        word_last,
     output wire        word_result,
     output wire [63:0] word_b,
     output wire [63:0] word_n,
@@ -90,6 +101,10 @@ module ozp_mont_pe #(
   wire                 result_cur;
 
   reg     [      63:0] a_row_reg;
+  reg                  chain1_reg;
+  reg                  chain_a1_reg;  // a_0 of a chained squaring row
+  wire    [      63:0] a_stage1;
+  wire    [      63:0] b_stage1;
   reg                  plain_row_reg;
   reg                  result_row_reg;
 
@@ -224,8 +239,20 @@ module ozp_mont_pe #(
   end
 
   always @(posedge clk) begin
-    if (start) begin
+    if (chain_a1_reg) begin
+      a_row_reg <= in_word;
+    end else if (start) begin
       a_row_reg <= a_cur;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chain1_reg   <= 1'b0;
+      chain_a1_reg <= 1'b0;
+    end else begin
+      chain1_reg   <= in_valid && in_chain;
+      chain_a1_reg <= start && in_chain && !killed && prm[P_AB];
     end
   end
 
@@ -245,10 +272,13 @@ module ozp_mont_pe #(
 
   always @(posedge clk) begin
     b_reg[1] <= in_b;
+    b_reg[2] <= b_stage1;
     n_reg[1] <= in_n;
     for (st = 2; st <= LAST_STAGE; st = st + 1) begin
-      b_reg[st] <= b_reg[st-1];
       n_reg[st] <= n_reg[st-1];
+    end
+    for (st = 3; st <= LAST_STAGE; st = st + 1) begin
+      b_reg[st] <= b_reg[st-1];
     end
     np1_reg     <= nprime[in_slot*64+:64];
     np2_reg     <= np1_reg;
@@ -264,10 +294,18 @@ module ozp_mont_pe #(
   // STAGE 1, A*B PARTIAL PRODUCTS
   // The A word of the row sits in a_row_reg from the row's first beat on, and
   // is overwritten only at the end of the cycle that starts the next row.
+  // A chained row's B word is the result word of the element before, which
+  // exists only one cycle after the row's beat. It enters the multiplier
+  // straight from that element's word register, as a T word does, so that
+  // the chained row starts one cycle after the result beats instead of two.
+  // The a_0 word of a chained squaring arrives the same way.
+  assign b_stage1 = chain1_reg ? in_word : b_reg[1];
+  assign a_stage1 = chain_a1_reg ? in_word : a_row_reg;
+
   ozp_mul64 u_ab (
       .clk  (clk),
-      .a    (a_row_reg),
-      .b    (b_reg[1]),
+      .a    (a_stage1),
+      .b    (b_stage1),
       .sum  (ab_sum),
       .carry(ab_carry)
   );
@@ -424,10 +462,16 @@ module ozp_mont_pe #(
   assign out_n       = n_reg[4];
   assign out_t       = word_reg;
 
+  assign link_valid  = meta_reg[5][M_VALID];
+  assign link_slot   = meta_reg[5][M_SLOT];
+  assign link_first  = meta_reg[5][M_FIRST];
+  assign link_last   = meta_reg[5][M_LAST];
+  assign link_result = meta_reg[5][M_RESULT];
+  assign link_n      = n_reg[5];
+
   assign word_valid  = meta_reg[6][M_VALID];
   assign word_slot   = meta_reg[6][M_SLOT];
   assign word_first  = meta_reg[6][M_FIRST];
-  assign word_last   = meta_reg[6][M_LAST];
   assign word_result = meta_reg[6][M_RESULT];
   assign word_b      = b_reg[6];
   assign word_n      = n_reg[6];

@@ -28,7 +28,7 @@ module ozp_mont_wrap_entry #(
   localparam LW = `OZP_LEN_W;
   localparam SRC_WRAP = 2'd0;
   localparam integer PE_COUNT = NUM_PE;
-  localparam [LW:0] CHAIN_GAP = 2;  // shift of a chained first row
+  localparam [LW:0] CHAIN_GAP = 1;  // shift of a chained first row
   localparam [LW:0] MAX_DELAY = 2;  // longest wait of a row that is not queued
   localparam [LW:0] PICK_DELAY = 2;  // from a pick to its first beat at element 0
 
