@@ -912,9 +912,11 @@ wide-word calls. The gates are the same as for a 128-bit row.
   result and parity flags, row index). A row that starts without parameters,
   or one of a flushed slot, is marked as a result row and leaves the ring at
   the next element.
-* Every beat input is registered before it meets a multiplier, and only the T
-  word enters one directly. That is the element's only input path through a
-  multiplier.
+* Every beat input is registered before it meets a multiplier, except the T
+  word, which enters the quotient multiplier directly, and the B word of a
+  chained first row (and a_0 of a chained squaring), which enters the
+  a_i·b_j multiplier directly from the word register of the element before.
+  Both selects are registered.
 
 Row order and the wrap
 ----------------------
@@ -950,15 +952,17 @@ A product whose B operand is the previous result starts without a drain.
 * When the chain has L ≥ ``NUM_PE`` and the previous product's last row runs on
   an element other than the last one, row 0 starts on the next element and
   takes the result words of that element as its B stream, with T = 0. It
-  starts two cycles after where a further row of the previous product would
-  have started, because the result word leaves the element two cycles after
-  its beat. This shift is the only cost of a product boundary.
+  starts one cycle after where a further row of the previous product would
+  have started. The result word leaves the element two cycles after its
+  beat, and the element takes a chained row's B word one cycle after the
+  beat, at the a_i·b_j multiplier. This shift is the only cost of a product
+  boundary.
 * The slot arms such a row by pushing its parameters to that element before
   the previous result begins, and the array starts it with result word 0. A
   row that cannot be armed in time enters at element 0 instead, fed by the
   slot from its result buffer once the previous result has begun.
-* The rows after row 0 in that round run two cycles late as well. The next row
-  to enter element 0 after such a round therefore waits two more cycles,
+* The rows after row 0 in that round run one cycle late as well. The next row
+  to enter element 0 after such a round therefore waits one more cycle,
   unless its own round shifts at the same element or an earlier one, so that
   it never meets the shifted row.
 * A squaring takes a_0 from the B stream, and the following A words from the

@@ -226,3 +226,44 @@ Review of detection and recovery
      - medium
      - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
      - none yet (open, listed in the README)
+
+Review of the chained-row shift and the wrap entry
+==================================================
+
+The plan shortened the shift of a chained first row from two cycles to one,
+moved the wrap's entry occupancy out of the cut-through path and split the
+wrap. The reviewer worked the cases below through it and showed no failing
+case. The arm window was found while the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The element note said that only the T word enters a multiplier without an input register. A chained row's B word (and a_0 of a chained squaring) now does the same at the a_i·b_j multiplier.
+     - low
+     - The note states both direct inputs and that their selects are registered.
+     - ``make synth-unit UNIT=ozp_mont_pe``
+   * - A split at the wrap FIFO would rename registers that the fault campaign and the fault cases force (``rd_ptr_reg``, ``flag_reg``, ``line_*_reg``, ``out_*_reg``, ``run_left_reg``, the RAM macros), and their builds would fail.
+     - medium
+     - The split takes the entry occupancy, chain gaps and row index into ``ozp_mont_wrap_entry``. Every forced register stays in ``u_wrap``.
+     - top-level array fault cases, ``make test-faults``
+   * - Row 1 of a chained squaring now reaches its element in the cycle in which its A word arrives from the result tap, with no cycle to spare. A missed tap would start the row without parameters.
+     - medium
+     - None needed. The tap path pushes the word in the cycle after word 1 reaches the tap, and the queue shows it valid in the next cycle, which is the row's first beat.
+     - every squaring chain of ``make test-array`` (``lengths``, ``modexp``, ``both_slots``), where a row without parameters fails its product with LENGTH
+   * - With the link hit one cycle earlier, a slot could arm its chained row in the cycle after the hit and before its tap sees result word 0. The row would then never start, and the chain would stop.
+     - high
+     - The arm window closes at the stage-5 first beat of the result and stays closed through the word-time beat, so it meets the tap's own condition.
+     - ``make test-array`` (every chained product), ``crt_target_2048``
+   * - A flush of one slot while its chained row is on the link, with the other slot's rows queued at the wrap.
+     - none
+     - None needed. The row is marked a result row at stage 0 and leaves at the next element. The other slot's rows keep their place.
+     - array unit cases ``flush_mid_chain`` and ``flush_edges``
+   * - The other slot's row right behind a result row at element e + 1, with the hold cut to one cycle.
+     - none
+     - None needed. The hold and the shifted row end in the same cycle. The ring checker asserts that a chained row replaces only result beats.
+     - ``a_chain_no_clash`` in every array run, ``busy_interleaved_17`` and ``busy_interleaved_33``

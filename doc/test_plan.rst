@@ -219,8 +219,40 @@ Array unit
 A and B source, fences, plain products, destination writes, both slots at once,
 flush in mid-chain and during the modulus load, reset in mid-traffic, and the
 range detection. It prints the row-to-row skew, the cycles per product against
-L·max(4, L/8), and the busy fraction of two interleaved 17-word chains and of
-one 33-word chain.
+L·max(4, L/8), and the busy fraction, steady state and whole run, of two
+interleaved 17-word chains, two interleaved 33-word chains, a 33-word chain
+beside a 17-word chain, and one chain alone at L = 17, 33 and 65.
+
+A probe bound into the array (``dv/array/ozp_array_idle_probe.sv``) sorts each
+idle element-cycle of these runs by the cause of its hole, and the test prints
+the counts per product. A hole is tagged where it is made and keeps its tag as
+it moves down the ring. At element 0 it is sorted by the state of the entry two
+cycles before, when the pick for that cycle would have been made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Hole
+   * - ``chain_shift``
+     - the result beats at an element before a chained first row starts there
+   * - ``gap_hold``
+     - a row waits at element 0 only for the hold after a shifted round
+   * - ``entry_wait``
+     - a row waits at element 0 for any other reason
+   * - ``fifo_path``
+     - a row is queued in the wrap FIFO or picked, but not yet at element 0
+   * - ``prev_result``, ``written``, ``row0_params``
+     - no row waits, and a slot's first row waits for its previous result to
+       begin, for an earlier product to count as written, or for its first
+       parameters
+   * - ``result_exit``
+     - a result row leaves the ring with no chained row in its place
+   * - ``ring_short``, ``no_chain``
+     - every row of the running chains is in the ring, or no chain runs
+
+The counts of a run add up to the idle element-cycles that the busy count
+gives.
 
 Fault injection
 ===============
