@@ -630,8 +630,19 @@ void test_measure(Suite& suite, Bench& bench) {
     }
     run.cycles = last - first + 1;
     run.busy = bench.busy() - busy0;
-    for (const IdleEvent& event : idle_log)
-      if (event.cycle >= first && event.cycle <= last) run.idle[event.cause] += event.count;
+    uint64_t idle_sum = 0;
+    for (const IdleEvent& event : idle_log) {
+      if (event.cycle < first || event.cycle > last) continue;
+      run.idle[event.cause] += event.count;
+      idle_sum += event.count;
+    }
+
+    // busy_count lags the elements by two cycles, so the sorted holes may differ from its idle
+    // cycles at the two ends of the run only
+    int64_t idle_busy = static_cast<int64_t>(kNumPe * run.cycles) - static_cast<int64_t>(run.busy);
+    if (std::llabs(idle_busy - static_cast<int64_t>(idle_sum)) > 4 * kNumPe)
+      bench.fail("%s: %llu idle element-cycles sorted by cause, %lld by busy_count", name,
+                 static_cast<unsigned long long>(idle_sum), static_cast<long long>(idle_busy));
     if (run.busy < run.work)
       bench.fail("%s: busy_count rose by %llu, below the %llu element cycles of work", name,
                  static_cast<unsigned long long>(run.busy),
