@@ -251,8 +251,9 @@ cycles before, when the pick for that cycle would have been made.
    * - ``ring_short``, ``no_chain``
      - every row of the running chains is in the ring, or no chain runs
 
-The counts of a run add up to the idle element-cycles that the busy count
-gives.
+A run fails when its sorted holes differ from the idle element-cycles that
+the busy count gives by more than 4 ``NUM_PE``, which allows for the busy
+count's two-cycle lag at both ends of the run.
 
 Fault injection
 ===============
