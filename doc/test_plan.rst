@@ -122,7 +122,8 @@ note times L² (L rows of L beats), summed over the jobs. The two counts must be
 equal when every job completes OK without RETRIED, and the case fails if either
 share is below 85 %. It simulates about 1.2 million cycles, so it is in
 ``full.list``, not in the CI set. On the current RTL both counts gave 9,121,800
-beats in 1,222,049 cycles, a busy share of 93.3 %, and the case took 513 s.
+beats in 1,188,823 cycles, a busy share of 95.9 %, and the case took 132 s
+with ``COVERAGE=0``.
 
 Regression
 ----------
