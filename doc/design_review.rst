@@ -279,7 +279,3 @@ case. The arm window was found while the RTL was written.
      - none
      - None needed. The hold and the shifted row end in the same cycle. The ring checker asserts that a chained row replaces only result beats.
      - ``a_chain_no_clash`` in every array run, ``busy_interleaved_17`` and ``busy_interleaved_33``
-   * - With the new row timing and seed osprey at ``NUM_PE`` 2, the ``element0_beat_extra`` case saw its detection 5 cycles after the flip against a bound of 4. The added beat carried the first flag left in the entry's output register, so it opened a row of its own and was seen only at the next beat three cycles later.
-     - low
-     - None in the RTL. The case counts its bound from the next beat at element 0 when the added beat is a first beat.
-     - ``element0_beat_extra`` in ``make test-array`` with seeds heron and osprey

@@ -41,11 +41,8 @@ struct Plan {
   // result-word aim
   int writes_seen = 0;
   bool busy_before = false;
-  // beat-extra aim: cycles without a beat at element 0 in a row, and the first real beat there
-  // after the flip
+  // beat-extra aim: cycles without a beat at element 0 in a row
   int quiet = 0;
-  bool extra_first = false;
-  uint64_t next_beat = 0;
   // result-row aim: the row of the slot whose result-row flag is set
   int row = 0;
   int slot = 0;
@@ -71,13 +68,10 @@ extern "C" int ozp_check_case_poll(long long slot_state, long long wrap_state, l
   *mask = 0;
   *index = 0;
   Bench* bench = bench_ptr();
-  const uint64_t slot_bits = static_cast<uint64_t>(slot_state);
-  const uint64_t wrap_bits = static_cast<uint64_t>(wrap_state);
-  if (p.aim == Aim::kBeatExtra && p.fired && p.next_beat == 0 && bench != nullptr &&
-      bench->cycle() > p.fired_cycle && (wrap_bits & 0x11u) != 0)
-    p.next_beat = bench->cycle();
   if (p.aim == Aim::kNone || p.fired || bench == nullptr || bench->cycle() < p.not_before)
     return kPointNone;
+  const uint64_t slot_bits = static_cast<uint64_t>(slot_state);
+  const uint64_t wrap_bits = static_cast<uint64_t>(wrap_state);
   bool wr_busy = slot_bits & 1u;
   int wr_parity = static_cast<int>((slot_bits >> 1) & 1u);
   bool wr_plain = (slot_bits >> 2) & 1u;
@@ -111,10 +105,7 @@ extern "C" int ozp_check_case_poll(long long slot_state, long long wrap_state, l
     case Aim::kBeatExtra:
       // a few idle cycles at element 0, so that the beat meets no row
       p.quiet = (!head_valid && !cut_valid) ? p.quiet + 1 : 0;
-      if (p.quiet >= 3) {
-        point = kPointHeadValid;
-        p.extra_first = head_first;
-      }
+      if (p.quiet >= 3) point = kPointHeadValid;
       break;
     case Aim::kReadPointer:
       if (wr_ptr != rd_ptr) {
@@ -174,11 +165,6 @@ inline void arm_detections(Bench& bench, std::vector<Detection>& seen) {
   };
   bench.wrong_results_allowed = true;
   bench.wrong_results = 0;
-}
-
-inline uint64_t& extra_next_beat() {
-  static uint64_t cycle = 0;
-  return cycle;
 }
 
 inline void disarm(Bench& bench) {
@@ -241,7 +227,6 @@ inline uint64_t run_case(Bench& bench, const std::vector<std::pair<int, std::sha
   bench.run(budget_of(all, len));
   bool fired = plan().fired;
   uint64_t fired_cycle = plan().fired_cycle;
-  extra_next_beat() = plan().extra_first ? plan().next_beat : 0;
   disarm(bench);
   bench_ptr() = nullptr;
   if (!fired) {
@@ -330,17 +315,8 @@ inline void head_beat(Bench& bench, bool drop) {
   plan().aim = drop ? Aim::kBeatDrop : Aim::kBeatExtra;
   plan().not_before = bench.cycle() + 400;
   uint64_t fired = run_case(bench, {{0, chain}}, seen, name, len);
-
-  // A dropped beat shows when its row ends. An added beat carries the flags left in the entry's
-  // output register. With a first flag it opens a row of its own and is seen only at the next
-  // beat that reaches element 0.
-  uint64_t within = drop ? len + 4 : 4;
-  if (!drop && extra_next_beat() > fired) {
-    within += extra_next_beat() - fired;
-    printf("  %s: the added beat is a first beat, next beat at +%llu cycles\n", name,
-           static_cast<unsigned long long>(extra_next_beat() - fired));
-  }
-  expect_detection(bench, seen, name, 0, kDetLength, within, fired);
+  // a dropped beat shows when its row ends
+  expect_detection(bench, seen, name, 0, kDetLength, drop ? len + 4 : 4, fired);
 }
 
 // A read pointer flip of the shared wrap FIFO is a detection on both slots, and both
