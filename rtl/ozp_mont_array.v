@@ -60,7 +60,8 @@ module ozp_mont_array #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [       NS-1:0] chain_arm;
   wire    [  NS*PE_W-1:0] chain_pe;
-  reg     [       NS-1:0] res_begin;
+  reg     [       NS-1:0] res_begin_next;
+  reg     [       NS-1:0] res_begin_reg;
 
   // ELEMENT SIDE
   wire    [   NUM_PE-1:0] pe_in_valid;
@@ -92,7 +93,6 @@ module ozp_mont_array #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [   NUM_PE-1:0] pe_word_valid;
   wire    [   NUM_PE-1:0] pe_word_slot;
-  wire    [   NUM_PE-1:0] pe_word_first;
   // The B word at word time is kept for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [NUM_PE*64-1:0] pe_word_b;
@@ -181,7 +181,7 @@ module ozp_mont_array #(
           .inj_n      (inj_n[gs*64+:64]),
           .chain_arm  (chain_arm[gs]),
           .chain_pe   (chain_pe[gs*PE_W+:PE_W]),
-          .res_begin  (res_begin[gs]),
+          .res_begin  (res_begin_reg[gs]),
           .res_valid  (res_valid_reg[gs]),
           .res_t      (res_t_reg[gs*64+:64]),
           .res_n      (res_n_reg[gs*64+:64]),
@@ -259,16 +259,26 @@ module ozp_mont_array #(
   // A slot arms a chained first row only before its previous result begins.
   // The window covers the cycle of the link hit and the one after it, up to
   // the cycle in which the slot sees word 0 at its tap, so an arm can never
-  // come after the hit it waits for.
+  // come after the hit it waits for. The flags move one stage a cycle without
+  // a stall, so the window is registered from the stage-4 and stage-5 flags of
+  // the cycle before, which keeps the OR over every element off the issue path.
   always @(*) begin
-    res_begin = {NS{1'b0}};
+    res_begin_next = {NS{1'b0}};
     for (p = 0; p < NUM_PE; p = p + 1) begin
+      if (pe_out_valid[p] && pe_out_result[p] && pe_out_first[p]) begin
+        res_begin_next[pe_out_slot[p]] = 1'b1;
+      end
       if (pe_link_valid[p] && pe_link_result[p] && pe_link_first[p]) begin
-        res_begin[pe_link_slot[p]] = 1'b1;
+        res_begin_next[pe_link_slot[p]] = 1'b1;
       end
-      if (pe_word_valid[p] && pe_word_result[p] && pe_word_first[p]) begin
-        res_begin[pe_word_slot[p]] = 1'b1;
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_begin_reg <= {NS{1'b0}};
+    end else begin
+      res_begin_reg <= res_begin_next;
     end
   end
 
@@ -361,7 +371,6 @@ module ozp_mont_array #(
           .link_n     (pe_link_n[gp*64+:64]),
           .word_valid (pe_word_valid[gp]),
           .word_slot  (pe_word_slot[gp]),
-          .word_first (pe_word_first[gp]),
           .word_result(pe_word_result[gp]),
           .word_b     (pe_word_b[gp*64+:64]),
           .word_n     (pe_word_n[gp*64+:64]),

@@ -49,7 +49,6 @@ module ozp_mont_pe #(
     // WHOLE BEAT AT WORD TIME
     output wire        word_valid,
     output wire        word_slot,
-    output wire        word_first,
     output wire        word_result,
     output wire [63:0] word_b,
     output wire [63:0] word_n,
@@ -471,7 +470,6 @@ module ozp_mont_pe #(
 
   assign word_valid  = meta_reg[6][M_VALID];
   assign word_slot   = meta_reg[6][M_SLOT];
-  assign word_first  = meta_reg[6][M_FIRST];
   assign word_result = meta_reg[6][M_RESULT];
   assign word_b      = b_reg[6];
   assign word_n      = n_reg[6];
