@@ -76,7 +76,17 @@ module ozp_fault_inject #(
   //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
   //  44     u_exp_seq.g_ctx[i].u_ctx.state_reg                 5    program step of context i,
   //         from the mask's high word, polled with context i's step in bits 8i to 8i + 4
-  localparam NUM_POINT = 45;
+  //  60     u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.queue0_reg  12   held table entry
+  //  61     g_slot[0].u_slot.ld_aaddr_reg                      14   A-stage load address
+  //  62     g_slot[0].u_slot.wr_addr_reg                       14   store address of a result
+  //  63     u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.square_left_reg  3  squaring counter
+  //  64     g_slot[0].u_slot.u_result_b                        64   result copy word read for B,
+  //         the word from the mask's high word
+  //  65     g_slot[0].u_slot.ld_state_reg                      3    slot loader state
+  //  66     u_exp_seq.u_window.bits_reg                        5    window bits held for the answer
+  //         60 to 69 have DPI calls of their own (ozp_table_*) and share one polled value,
+  //         laid out in the table block below.
+  localparam NUM_POINT = 100;
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -727,6 +737,123 @@ module ozp_fault_inject #(
       end
     end
   endgenerate
+
+  // TABLE, WINDOW AND ADDRESS POINTS
+  // Points 60 to 69 act on context 0's first chain engine and on slot 0, and
+  // their cases check that the job runs there. Every point is polled with the
+  // same two words:
+  //   low   4:0 program step, 7:5 squaring counter, 9:8 window queue count,
+  //         21:10 queue0_reg, 24:22 loader state, 31:25 loader word index,
+  //         45:32 ld_aaddr_reg, 46 writer busy, 47 B word read, 48 slot free,
+  //         50:49 slot context, 53:51 window reader state, 56:54 its engine,
+  //         57 window answer, 59:58 B source of the issuing product
+  //   high  13:0 wr_addr_reg, 21:14 writer word index, 28:22 B word index,
+  //         29 command queued, 32:30 products taken, 35:33 products written
+  import "DPI-C" function int ozp_table_armed();
+  import "DPI-C" function void ozp_table_poll(
+    input  int     point,
+    input  longint value_lo,
+    input  longint value_hi,
+    output longint mask_lo,
+    output longint mask_hi
+  );
+  import "DPI-C" function void ozp_table_event(
+    input int kind,
+    input int arg0,
+    input int arg1,
+    input int arg2
+  );
+
+  int     table_point;
+  longint table_lo;
+  longint table_hi;
+  longint table_mask_lo;
+  longint table_mask_hi;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job_valid && job_ready) ozp_table_event(EV_JOB, int'(job_ctx), int'(job_tag), 0);
+      for (slot = 0; slot < NS; slot = slot + 1) begin
+        if (det_valid[slot])
+          ozp_table_event(EV_DET, slot, int'(det_code[2*slot+:2]), int'(slot_ctx[`OZP_CTX_W*slot+:`OZP_CTX_W]));
+      end
+      for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
+        if (fm_stop[ctx]) ozp_table_event(EV_STOP, ctx, 0, 0);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    table_point = ozp_table_armed();
+    if (table_point >= 60 && table_point < 70) begin
+      table_lo = 0;
+      table_hi = 0;
+      table_lo[0+:5]   = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.phase_reg;
+      table_lo[5+:3]   = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.square_left_reg;
+      table_lo[8+:2]   = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.queue_count_reg;
+      table_lo[10+:12] = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.queue0_reg;
+      table_lo[22+:3]  = ozp_pka.u_mont_array.g_slot[0].u_slot.ld_state_reg;
+      table_lo[25+:7]  = ozp_pka.u_mont_array.g_slot[0].u_slot.ld_idx_reg;
+      table_lo[32+:14] = ozp_pka.u_mont_array.g_slot[0].u_slot.ld_aaddr_reg;
+      table_lo[46]     = ozp_pka.u_mont_array.g_slot[0].u_slot.wr_busy_reg;
+      table_lo[47]     = ozp_pka.u_mont_array.g_slot[0].u_slot.b_rd_en;
+      table_lo[48]     = ozp_pka.u_mont_array.g_slot[0].u_slot.slot_free;
+      table_lo[49+:2]  = ozp_pka.u_mont_array.g_slot[0].u_slot.ctx_reg;
+      table_lo[51+:3]  = ozp_pka.u_exp_seq.u_window.state_reg;
+      table_lo[54+:3]  = ozp_pka.u_exp_seq.u_window.engine_reg;
+      table_lo[57]     = ozp_pka.u_exp_seq.u_window.rsp_reg != 0;
+      table_lo[58+:2]  = ozp_pka.u_mont_array.g_slot[0].u_slot.is_bsrc;
+      table_hi[0+:14]  = ozp_pka.u_mont_array.g_slot[0].u_slot.wr_addr_reg;
+      table_hi[14+:8]  = ozp_pka.u_mont_array.g_slot[0].u_slot.wr_idx_reg;
+      table_hi[22+:7]  = ozp_pka.u_mont_array.g_slot[0].u_slot.b_rd_idx;
+      table_hi[29]     = ozp_pka.u_mont_array.g_slot[0].u_slot.queue_valid;
+      table_hi[30+:3]  = ozp_pka.u_mont_array.g_slot[0].u_slot.cnt_take_reg;
+      table_hi[33+:3]  = ozp_pka.u_mont_array.g_slot[0].u_slot.cnt_written_reg;
+
+      ozp_table_poll(table_point, table_lo, table_hi, table_mask_lo, table_mask_hi);
+
+      if (table_mask_lo != 0) begin
+        case (table_point)
+          60: begin
+            force ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.queue0_reg =
+                ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.queue0_reg ^ table_mask_lo[11:0];
+            release ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.queue0_reg;
+          end
+          61: begin
+            force ozp_pka.u_mont_array.g_slot[0].u_slot.ld_aaddr_reg =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.ld_aaddr_reg ^ table_mask_lo[`OZP_SADDR_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[0].u_slot.ld_aaddr_reg;
+          end
+          62: begin
+            force ozp_pka.u_mont_array.g_slot[0].u_slot.wr_addr_reg =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.wr_addr_reg ^ table_mask_lo[`OZP_SADDR_W-1:0];
+            release ozp_pka.u_mont_array.g_slot[0].u_slot.wr_addr_reg;
+          end
+          63: begin
+            force ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.square_left_reg =
+                ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.square_left_reg ^ table_mask_lo[2:0];
+            release ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_engine0.u_prog.square_left_reg;
+          end
+          64: begin
+            ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_b.gen_macro.gen_row[0].gen_col[0].u_macro.mem[table_mask_hi[6:0]] =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.u_result_b.gen_macro.gen_row[0].gen_col[0].u_macro.mem[table_mask_hi[6:0]] ^
+                table_mask_lo;
+          end
+          65: begin
+            force ozp_pka.u_mont_array.g_slot[0].u_slot.ld_state_reg =
+                ozp_pka.u_mont_array.g_slot[0].u_slot.ld_state_reg ^ table_mask_lo[2:0];
+            release ozp_pka.u_mont_array.g_slot[0].u_slot.ld_state_reg;
+          end
+          66: begin
+            force ozp_pka.u_exp_seq.u_window.bits_reg =
+                ozp_pka.u_exp_seq.u_window.bits_reg ^ table_mask_lo[`OZP_MAX_WIN-1:0];
+            release ozp_pka.u_exp_seq.u_window.bits_reg;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
 
 endmodule
 

@@ -5,6 +5,7 @@
 #include "verilated.h"
 
 void register_fault_tests();
+void register_table_fault_tests();
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -42,5 +43,6 @@ int main(int argc, char** argv) {
   register_model_tests();
   register_top_tests();
   register_fault_tests();
+  register_table_fault_tests();
   return run_cases(cases, only, stop_on_failure, known);
 }
