@@ -88,7 +88,8 @@ module ozp_exp_chains #(
     output wire [2*(`OZP_BANK_AW+1)-1:0] win_base,
     input  wire [                   1:0] win_taken,
     input  wire [                   1:0] win_rsp,
-    input  wire [      `OZP_MAX_WIN-1:0] win_bits
+    input  wire [      `OZP_MAX_WIN-1:0] win_bits,
+    input  wire                          win_check
 );
 
   localparam LW = `OZP_LEN_W;
@@ -453,7 +454,8 @@ module ozp_exp_chains #(
       .win_base     (win_base[0+:AW]),
       .win_taken    (win_taken[0]),
       .win_rsp      (win_rsp[0]),
-      .win_bits     (win_bits)
+      .win_bits     (win_bits),
+      .win_check    (win_check)
   );
 
   ozp_exp_engine #(
@@ -516,7 +518,8 @@ module ozp_exp_chains #(
       .win_base     (win_base[AW+:AW]),
       .win_taken    (win_taken[1]),
       .win_rsp      (win_rsp[1]),
-      .win_bits     (win_bits)
+      .win_bits     (win_bits),
+      .win_check    (win_check)
   );
 
   assign chain_busy = eng_busy[0];

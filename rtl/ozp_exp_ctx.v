@@ -79,6 +79,7 @@ module ozp_exp_ctx #(
     input  wire [                   1:0] win_taken,
     input  wire [                   1:0] win_rsp,
     input  wire [      `OZP_MAX_WIN-1:0] win_bits,
+    input  wire                          win_check,
 
     // FAULT MANAGER
     input  wire       fm_stop,
@@ -331,7 +332,8 @@ module ozp_exp_ctx #(
       .win_base     (win_base),
       .win_taken    (win_taken),
       .win_rsp      (win_rsp),
-      .win_bits     (win_bits)
+      .win_bits     (win_bits),
+      .win_check    (win_check)
   );
 
   // ALU REQUESTS

@@ -134,6 +134,7 @@ module ozp_exp_seq (
   wire [            NE-1:0] win_taken;
   wire [            NE-1:0] win_rsp;
   wire [  `OZP_MAX_WIN-1:0] win_rsp_bits;
+  wire                      win_rsp_check;
   wire [          LD_W-1:0] ld_out;
   wire [          ST_W-1:0] st_out;
   wire [         ALU_W-1:0] alu_out;
@@ -232,6 +233,7 @@ module ozp_exp_seq (
           .win_taken    (win_taken[2*c+:2]),
           .win_rsp      (win_rsp[2*c+:2]),
           .win_bits     (win_rsp_bits),
+          .win_check    (win_rsp_check),
           .fm_stop      (fm_stop[c]),
           .fm_end       (fm_end[c]),
           .fm_retry     (fm_retry[c]),
@@ -377,6 +379,7 @@ module ozp_exp_seq (
       .win_taken   (win_taken),
       .win_rsp     (win_rsp),
       .win_rsp_bits(win_rsp_bits),
+      .win_rsp_check(win_rsp_check),
       .sreq_valid  (sreq_valid),
       .sreq_ready  (sreq_ready),
       .sreq_write  (sreq_write),
