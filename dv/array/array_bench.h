@@ -347,7 +347,7 @@ class Bench {
     slot.commands.clear();
     slot.commands.push_back(start_cmd(slot.issuing->ctx, slot.issuing->mod_addr(),
                                       slot.issuing->np_addr(), slot.issuing->len()));
-    for (const Product& p : slot.issuing->products) slot.commands.push_back(p.cmd());
+    for (const Product& p : slot.issuing->products) slot.commands.push_back(p.checked_cmd());
     slot.next_command = 0;
   }
 

@@ -73,6 +73,9 @@ struct Product {
            (static_cast<uint64_t>(plain) << 48) | (static_cast<uint64_t>(last) << 49) |
            (static_cast<uint64_t>(fence) << 50);
   }
+
+  // Bit 51 makes the parity of a product command even
+  uint64_t checked_cmd() const { return cmd() | (static_cast<uint64_t>(__builtin_parityll(cmd())) << 51); }
 };
 
 struct Chain {
