@@ -147,6 +147,7 @@
 `define OZP_AC_LAST       49
 `define OZP_AC_FENCE      50
 `define OZP_AC_RSVD       51
+`define OZP_AC_CHECK      51        // product: even parity of the command, odd marks an error
 
 `define OZP_ASRC_STORE    2'd0      // A stage loaded from a_addr
 `define OZP_ASRC_KEEP     2'd1      // A stage of the previous product

@@ -69,7 +69,8 @@ module ozp_exp_engine #(
     output wire [  `OZP_BANK_AW:0] win_base,
     input  wire                    win_taken,
     input  wire                    win_rsp,
-    input  wire [`OZP_MAX_WIN-1:0] win_bits
+    input  wire [`OZP_MAX_WIN-1:0] win_bits,
+    input  wire                    win_check
 );
 
   // ENGINE STATES
@@ -147,6 +148,7 @@ module ozp_exp_engine #(
       .win_taken  (win_taken),
       .win_rsp    (win_rsp),
       .win_bits   (win_bits),
+      .win_check  (win_check),
       .win_busy   (win_busy)
   );
 

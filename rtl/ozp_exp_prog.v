@@ -60,6 +60,7 @@ module ozp_exp_prog #(
     input  wire                    win_taken,
     input  wire                    win_rsp,
     input  wire [`OZP_MAX_WIN-1:0] win_bits,
+    input  wire                    win_check,  // parity of win_bits, odd on a reader fault
     output wire                    win_busy
 );
 
@@ -145,6 +146,21 @@ module ozp_exp_prog #(
   reg [1:0] queue_count_reg;
   reg [BW:0] queue0_reg;  // {bank, word} of a table entry
   reg [BW:0] queue1_reg;
+  reg [BW:0] queue0_copy_reg;
+  reg [BW:0] queue1_copy_reg;
+  reg x_part_parity_reg;
+
+  // PROGRAM CHECKS
+  reg window_bad_reg;
+  reg chain_bad_reg;
+  reg [`OZP_WIN_W-1:0] square_count_reg;  // squarings since the last multiply
+  reg [3:0] rsq_count_reg;
+  wire starved;
+  wire conv_left;
+  wire head_bad;
+  wire mark;
+  wire square_sum_bad;
+  wire rsq_sum_bad;
 
   reg [`OZP_MAX_WIN-1:0] window_mask;
   reg [`OZP_MAX_WIN-1:0] window_value;
@@ -430,13 +446,56 @@ module ozp_exp_prog #(
       cmd_data[`OZP_AC_PLAIN]   = plain;
       cmd_data[`OZP_AC_LAST]    = last;
       cmd_data[`OZP_AC_FENCE]   = fence;
+      cmd_data[`OZP_AC_CHECK]   = ^cmd_data[`OZP_AC_CHECK-1:0] ^ mark;
     end
   end
 
   assign cmd_req   = active & (phase_reg != CP_END) & ~stop &
-      (~needs_window | (queue_count_reg != 2'd0));
+      (~needs_window | (queue_count_reg != 2'd0) | starved);
   assign cmd_fire = cmd_req & cmd_taken;
-  assign queue_pop = cmd_fire & needs_window;
+  assign queue_pop = cmd_fire & needs_window & (queue_count_reg != 2'd0);
+
+  // COMMAND CHECKS
+  // A command goes out with odd parity when the chain is known to be wrong,
+  // and the slot reports it as a RESIDUE detection. A window command that
+  // finds the queue empty with no window left to fetch is sent at once,
+  // marked, because waiting would leave the fault to the watchdog.
+  assign starved = needs_window & (queue_count_reg == 2'd0) &
+      (fetch_left_reg == {(POS_W + 1) {1'b0}}) & (fetch_state_reg == WF_IDLE);
+  assign conv_left = (phase_reg == CP_CONV) &
+      ((queue_count_reg != {1'b0, needs_window}) | (fetch_left_reg != {(POS_W + 1) {1'b0}}) |
+       (fetch_state_reg != WF_IDLE));
+  assign head_bad = needs_window & (queue0_reg != queue0_copy_reg);
+  assign mark = window_bad_reg | chain_bad_reg | starved | conv_left | head_bad;
+
+  // The squaring counters are each paired with an up-counter, and the pair
+  // must add up to the window (w squarings per multiply, the first product
+  // counting as one) or to the R^2 squaring count. Once a command is marked,
+  // every later one of the chain is.
+  assign square_sum_bad = (phase_reg == CP_EXP) &&
+      ({1'b0, square_left_reg} + {1'b0, square_count_reg} != {1'b0, window});
+  assign rsq_sum_bad = (phase_reg == CP_RSQ) &&
+      ({1'b0, rsq_left_reg} + {1'b0, rsq_count_reg} != {1'b0, squares});
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      square_count_reg <= {`OZP_WIN_W{1'b0}};
+      rsq_count_reg    <= 4'd0;
+      chain_bad_reg    <= 1'b0;
+    end else begin
+      if (cmd_fire && (phase_reg == CP_FIRST)) begin
+        square_count_reg <= {{(`OZP_WIN_W - 1) {1'b0}}, 1'b1};
+      end else if (cmd_fire && (phase_reg == CP_EXP)) begin
+        square_count_reg <= needs_window ? {`OZP_WIN_W{1'b0}} : square_count_reg + 1'b1;
+      end
+      if (cmd_fire && (phase_reg == CP_RSQ)) begin
+        rsq_count_reg <= rsq_count_reg + 1'b1;
+      end
+      if ((cmd_fire && mark) || square_sum_bad || rsq_sum_bad) begin
+        chain_bad_reg <= 1'b1;
+      end
+    end
+  end
 
   // first product after the R^2 squarings or the start
   always @(*) begin
@@ -562,10 +621,16 @@ module ozp_exp_prog #(
       queue_count_reg <= 2'd0;
       queue0_reg      <= {(BW + 1) {1'b0}};
       queue1_reg      <= {(BW + 1) {1'b0}};
+      queue0_copy_reg <= {(BW + 1) {1'b0}};
+      queue1_copy_reg <= {(BW + 1) {1'b0}};
+      x_part_parity_reg <= 1'b0;
+      window_bad_reg  <= 1'b0;
     end else begin
       if (start) begin
         fetch_y_reg     <= 1'b0;
         x_part_reg      <= 2'd0;
+        x_part_parity_reg <= 1'b0;
+        window_bad_reg  <= 1'b0;
         fetch_left_reg  <= windowed ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
         fetch_pos_reg   <= top_pos;
         queue_count_reg <= 2'd0;
@@ -586,6 +651,7 @@ module ozp_exp_prog #(
             if (win_rsp && multi && !fetch_y_reg) begin
               // the Y window at the same position follows at once
               x_part_reg      <= masked_bits[1:0];
+              x_part_parity_reg <= ^masked_bits[1:0];
               fetch_y_reg     <= 1'b1;
               fetch_state_reg <= WF_REQ;
             end else if (win_rsp) begin
@@ -597,18 +663,30 @@ module ozp_exp_prog #(
           end
         endcase
 
-        // table address queue, where a push meets a pop only with one entry held
+        // Every answer carries the parity of its bits, and the held X part of
+        // a joint window keeps its own.
+        if (win_rsp && ((^win_bits != win_check) ||
+                        (multi && fetch_y_reg && (^x_part_reg != x_part_parity_reg)))) begin
+          window_bad_reg <= 1'b1;
+        end
+
+        // Table address queue, where a push meets a pop only with one entry
+        // held. Each entry has a copy, compared when the entry is used.
         if (queue_push && queue_pop) begin
-          queue0_reg <= entry_addr;
+          queue0_reg      <= entry_addr;
+          queue0_copy_reg <= entry_addr;
         end else if (queue_push) begin
           if (queue_count_reg == 2'd0) begin
-            queue0_reg <= entry_addr;
+            queue0_reg      <= entry_addr;
+            queue0_copy_reg <= entry_addr;
           end else begin
-            queue1_reg <= entry_addr;
+            queue1_reg      <= entry_addr;
+            queue1_copy_reg <= entry_addr;
           end
           queue_count_reg <= queue_count_reg + 1'b1;
         end else if (queue_pop) begin
           queue0_reg      <= queue1_reg;
+          queue0_copy_reg <= queue1_copy_reg;
           queue_count_reg <= queue_count_reg - 1'b1;
         end
       end

@@ -16,6 +16,7 @@ module ozp_exp_window #(
     output wire [               NE-1:0] win_taken,
     output wire [               NE-1:0] win_rsp,
     output wire [     `OZP_MAX_WIN-1:0] win_rsp_bits,
+    output wire                          win_rsp_check,  // parity of the bits, odd on a reader fault
 
     // STORE PORT
     output wire                    sreq_valid,
@@ -36,6 +37,7 @@ module ozp_exp_window #(
   localparam ST_HIGH = 3'd2;
   localparam ST_WAIT = 3'd3;
   localparam ST_PICK = 3'd4;
+  localparam WAIT_LIMIT = 3'd7;  // both words are back 3 cycles after their requests
 
   reg     [                2:0] state_reg;
   reg     [             EW-1:0] engine_reg;
@@ -46,6 +48,15 @@ module ozp_exp_window #(
   reg     [   `OZP_MAX_WIN-2:0] high_reg;  // a window reaches at most four bits into the next word
   reg     [             NE-1:0] rsp_reg;
   reg     [   `OZP_MAX_WIN-1:0] bits_reg;
+  reg                           check_reg;
+
+  // READER CHECKS
+  reg                           low_parity_reg;
+  reg                           high_parity_reg;
+  reg                           request_parity_reg;
+  reg     [                1:0] rsp_count_reg;  // words returned since the take
+  reg     [                2:0] wait_count_reg;
+  wire                          reader_bad;
   wire    [WW+`OZP_MAX_WIN-2:0] pair;
   reg     [   `OZP_MAX_WIN-1:0] bits_next;
   reg     [             WW-1:0] lane;
@@ -60,6 +71,7 @@ module ozp_exp_window #(
   assign win_taken    = grant & {NE{take}};
   assign win_rsp      = rsp_reg;
   assign win_rsp_bits = bits_reg;
+  assign win_rsp_check = check_reg;
 
   ozp_rr_arb #(
       .N (NE),
@@ -83,6 +95,15 @@ module ozp_exp_window #(
   assign sreq_addr = {engine_reg[EW-1:1], base_reg[BA-1], word_addr};
   assign sreq_wdata = {WW{1'b0}};
 
+  // READER CHECKS
+  // The held words and the request keep a parity each, and a pick needs both
+  // words back. A pick from any other state, or a wait past the read
+  // latency, is a fault as well. The answer then carries odd parity, so the
+  // chain that uses it marks its next command.
+  assign reader_bad = (^low_reg != low_parity_reg) | (^high_reg != high_parity_reg) |
+      (^{engine_reg, base_reg, pos_reg} != request_parity_reg) | (rsp_count_reg != 2'd2) |
+      (state_reg != ST_PICK);
+
   // WINDOW EXTRACT
   assign pair = {high_reg, low_reg};
   always @(*) begin
@@ -103,6 +124,12 @@ module ozp_exp_window #(
       high_reg    <= {(`OZP_MAX_WIN - 1) {1'b0}};
       rsp_reg     <= {NE{1'b0}};
       bits_reg    <= {`OZP_MAX_WIN{1'b0}};
+      check_reg   <= 1'b0;
+      low_parity_reg     <= 1'b0;
+      high_parity_reg    <= 1'b0;
+      request_parity_reg <= 1'b0;
+      rsp_count_reg      <= 2'd0;
+      wait_count_reg     <= 3'd0;
     end else begin
       rsp_reg <= {NE{1'b0}};
       case (state_reg)
@@ -112,6 +139,9 @@ module ozp_exp_window #(
             base_reg    <= win_req_base[grant_id*BA+:BA];
             pos_reg     <= win_req_pos[grant_id*POS_W+:POS_W];
             got_low_reg <= 1'b0;
+            request_parity_reg <= ^{grant_id, win_req_base[grant_id*BA+:BA], win_req_pos[grant_id*POS_W+:POS_W]};
+            rsp_count_reg <= 2'd0;
+            wait_count_reg <= 3'd0;
             state_reg   <= ST_LOW;
           end
         end
@@ -126,26 +156,33 @@ module ozp_exp_window #(
           end
         end
         ST_WAIT: begin
-          if (srsp_valid && got_low_reg) begin
+          wait_count_reg <= wait_count_reg + 1'b1;
+          if ((srsp_valid && got_low_reg) || (wait_count_reg == WAIT_LIMIT)) begin
             state_reg <= ST_PICK;
           end
         end
         default: begin
-          bits_reg         <= bits_next;
+          bits_reg            <= bits_next;
+          check_reg           <= ^bits_next ^ reader_bad;
           rsp_reg[engine_reg] <= 1'b1;
-          low_reg          <= {WW{1'b0}};
-          high_reg         <= {(`OZP_MAX_WIN - 1) {1'b0}};
-          state_reg        <= ST_IDLE;
+          low_reg             <= {WW{1'b0}};
+          high_reg            <= {(`OZP_MAX_WIN - 1) {1'b0}};
+          low_parity_reg      <= 1'b0;
+          high_parity_reg     <= 1'b0;
+          state_reg           <= ST_IDLE;
         end
       endcase
 
       // read data, low word first
       if (srsp_valid) begin
+        rsp_count_reg <= rsp_count_reg + 1'b1;
         if (got_low_reg) begin
-          high_reg <= srsp_data[`OZP_MAX_WIN-2:0];
+          high_reg        <= srsp_data[`OZP_MAX_WIN-2:0];
+          high_parity_reg <= ^srsp_data[`OZP_MAX_WIN-2:0];
         end else begin
-          low_reg     <= srsp_data;
-          got_low_reg <= 1'b1;
+          low_reg        <= srsp_data;
+          low_parity_reg <= ^srsp_data;
+          got_low_reg    <= 1'b1;
         end
       end
     end

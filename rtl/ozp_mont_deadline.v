@@ -11,6 +11,8 @@ module ozp_mont_deadline (
     input wire start_parity,
     input wire done,          // last result word of a product
     input wire done_parity,
+    input wire pending,       // a command queued or a product not yet written
+    input wire progress,      // a product taken, entered, finished or written
 
     output wire late
 );
@@ -31,6 +33,13 @@ module ozp_mont_deadline (
   reg     [         1:0] expired_reg;
   reg                    late_reg;
   integer                p;
+
+  // Entry timer, on twice the product budget
+  reg     [PERIOD_W-1:0] entry_cycles_reg;
+  reg     [        LW:0] entry_periods_reg;
+  reg                    entry_wrap_reg;
+  reg                    entry_expired_reg;
+  wire    [        LW:0] entry_limit;
 
   // BUDGET
   // The length is fixed for the whole chain and settles long before the
@@ -81,15 +90,45 @@ module ozp_mont_deadline (
     end
   end
 
+  // ENTRY TIMER
+  // A product stopped before its row 0 enters never starts a product timer.
+  // This one runs while the slot holds work and restarts at every step of
+  // it, so a slot that stops moving is caught long before the watchdog. The
+  // longest healthy gap is a whole product plus its write and the next
+  // stage loads, which twice the product budget covers.
+  assign entry_limit = {limit_reg, 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      entry_cycles_reg  <= {PERIOD_W{1'b0}};
+      entry_periods_reg <= {(LW + 1) {1'b0}};
+      entry_wrap_reg    <= 1'b0;
+      entry_expired_reg <= 1'b0;
+    end else begin
+      if (progress || !pending) begin
+        entry_cycles_reg  <= {PERIOD_W{1'b0}};
+        entry_periods_reg <= {(LW + 1) {1'b0}};
+        entry_wrap_reg    <= 1'b0;
+      end else begin
+        entry_wrap_reg   <= (entry_cycles_reg == period_reg);
+        entry_cycles_reg <= (entry_cycles_reg == period_reg) ? {PERIOD_W{1'b0}} : entry_cycles_reg + 1'b1;
+        if (entry_wrap_reg && (entry_periods_reg != entry_limit)) begin
+          entry_periods_reg <= entry_periods_reg + 1'b1;
+        end
+      end
+      entry_expired_reg <= pending && (entry_periods_reg == entry_limit);
+    end
+  end
+
   // One pulse when a timer first expires
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       late_reg <= 1'b0;
     end else begin
-      late_reg <= (expired_reg != 2'b00);
+      late_reg <= (expired_reg != 2'b00) || entry_expired_reg;
     end
   end
 
-  assign late = (expired_reg != 2'b00) && !late_reg;
+  assign late = ((expired_reg != 2'b00) || entry_expired_reg) && !late_reg;
 
 endmodule

@@ -119,10 +119,10 @@ module ozp_mont_slot #(
   wire                      queue_in_ready;
   wire                      queue_valid;
   wire                      queue_pop;
-  // The type and reserved bits, the queue occupancies and the queue
-  // in_ready outputs are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire    [`OZP_ACMD_W-1:0] queue_data;
+  // The queue occupancies and the queue in_ready outputs are read only by
+  // the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [            1:0] queue_count;
   wire                      wq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -135,6 +135,7 @@ module ozp_mont_slot #(
   reg     [         SA-1:0] tbl_dst_addr    [0:3];
   reg                       tbl_plain       [0:3];
   reg                       tbl_last        [0:3];
+  reg                       tbl_dst_parity  [0:3];
   reg     [         CW-1:0] cnt_take_reg;
   reg     [         CW-1:0] cnt_loaded_reg;
   reg     [         CW-1:0] cnt_rstart_reg;
@@ -147,6 +148,8 @@ module ozp_mont_slot #(
   reg     [         LW-1:0] ld_idx_reg;
   reg     [         SA-1:0] ld_aaddr_reg;
   reg     [         SA-1:0] ld_baddr_reg;
+  reg                       ld_aaddr_parity_reg;
+  reg                       ld_baddr_parity_reg;
   reg                       ld_abank_reg;
   reg                       ld_bbank_reg;
   reg                       ld_bstage_reg;
@@ -173,6 +176,7 @@ module ozp_mont_slot #(
   reg     [         SA-1:0] port_addr_reg;
   reg     [           63:0] port_wdata_reg;
   reg     [      TAG_W-1:0] port_tag_reg;
+  reg                       port_parity_reg;
   wire                      port_free;
   wire                      read_handshake;
   reg     [            2:0] tag_valid_reg;
@@ -216,6 +220,18 @@ module ozp_mont_slot #(
   wire                      result_late;
   wire                      array_fault;
   reg                       array_det_seen_reg;
+  wire                      chain_pending;
+  wire                      chain_progress;
+
+  // CODE CHECKS
+  reg     [          127:0] result_a_parity_reg;
+  reg     [          127:0] result_b_parity_reg;
+  reg                       ra_read_reg;
+  reg                       ra_parity_reg;
+  reg                       rb_read_reg;
+  reg                       rb_parity_reg;
+  reg                       code_fault_reg;
+  wire                      code_bad;
 
   // WRITER
   reg                       wr_busy_reg;
@@ -225,6 +241,8 @@ module ozp_mont_slot #(
   reg                       wr_plain_reg;
   reg                       wr_parity_reg;
   reg     [         SA-1:0] wr_addr_reg;
+  reg                       wr_addr_parity_reg;
+  reg                       wr_addr1_parity_reg;
   reg                       wr_valid1_reg;
   reg                       wr_low1_reg;
   reg     [         SA-1:0] wr_addr1_reg;
@@ -237,7 +255,7 @@ module ozp_mont_slot #(
   wire                      wr_end;
   wire                      wr_accept;
   wire                      wq_valid;
-  wire    [        SA+63:0] wq_data;
+  wire    [        SA+64:0] wq_data;
   wire    [            2:0] wq_count;
   wire                      wq_pop;
 
@@ -316,17 +334,62 @@ module ozp_mont_slot #(
   assign len        = len_reg;
   assign nprime     = nprime_reg;
   assign array_fault = array_det || result_late;
-  assign det_valid  = (check_det || (array_fault && !array_det_seen_reg)) && active;
-  assign det_code   = check_det ? check_code : `OZP_DET_LENGTH;
+  assign det_valid  = (check_det || ((array_fault || code_fault_reg) && !array_det_seen_reg)) && active;
+  assign det_code   = check_det ? check_code : code_fault_reg ? `OZP_DET_RESIDUE : `OZP_DET_LENGTH;
 
-  // A row or FIFO fault in the array, or a missed result deadline, is
+  // A row or FIFO fault in the array, a missed deadline or a code fault is
   // reported once per chain, because one upset can break the beat counts of
   // many rows before the flush.
   always @(posedge clk) begin
     if (!rst_n || !active) begin
       array_det_seen_reg <= 1'b0;
-    end else if (array_fault) begin
+    end else if (array_fault || code_fault_reg) begin
       array_det_seen_reg <= 1'b1;
+    end
+  end
+
+  // CODE CHECKS
+  // A product command carries its own parity, odd when the sequencer marks
+  // it. The addresses taken from it keep a parity bit each down to the store
+  // port, and each result copy word keeps one beside its RAM.
+  assign code_bad = (ld_can_take && ^queue_data) ||
+      (^ld_aaddr_reg != ld_aaddr_parity_reg) || (^ld_baddr_reg != ld_baddr_parity_reg) ||
+      (port_valid_reg && (^port_addr_reg != port_parity_reg)) ||
+      (wr_begin && !wr_skip && (^tbl_dst_addr[wr_prod] != tbl_dst_parity[wr_prod])) ||
+      (wr_busy_reg && (^wr_addr_reg != wr_addr_parity_reg)) ||
+      (ra_read_reg && (^ra_rd_data != ra_parity_reg)) || (rb_read_reg && (^rb_rd_data != rb_parity_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      code_fault_reg <= 1'b0;
+    end else begin
+      code_fault_reg <= code_bad;
+    end
+  end
+
+  // The parity of a word is read in the same edge as the word, so a read of
+  // the word being written sees the old word and the old parity together.
+  always @(posedge clk) begin
+    if (!rst_n || zeroing) begin
+      result_a_parity_reg <= 128'd0;
+      result_b_parity_reg <= 128'd0;
+      ra_read_reg         <= 1'b0;
+      rb_read_reg         <= 1'b0;
+      ra_parity_reg       <= 1'b0;
+      rb_parity_reg       <= 1'b0;
+    end else begin
+      if (res_take) begin
+        result_a_parity_reg[res_idx_reg] <= ^res_t;
+        result_b_parity_reg[res_idx_reg] <= ^res_t;
+      end
+      ra_read_reg <= row_read;
+      rb_read_reg <= b_rd_en;
+      if (row_read) begin
+        ra_parity_reg <= result_a_parity_reg[rd_rows];
+      end
+      if (b_rd_en) begin
+        rb_parity_reg <= result_b_parity_reg[b_rd_idx];
+      end
     end
   end
 
@@ -407,6 +470,8 @@ module ozp_mont_slot #(
       ld_bstage_reg   <= 1'b0;
       ld_aaddr_reg    <= {SA{1'b0}};
       ld_baddr_reg    <= {SA{1'b0}};
+      ld_aaddr_parity_reg <= 1'b0;
+      ld_baddr_parity_reg <= 1'b0;
     end else begin
       case (ld_state_reg)
         LD_MOD: begin
@@ -433,6 +498,8 @@ module ozp_mont_slot #(
             ld_bstage_reg  <= (head_bsrc == `OZP_BSRC_STAGE);
             ld_aaddr_reg   <= queue_data[`OZP_AC_AADDR];
             ld_baddr_reg   <= queue_data[`OZP_AC_BADDR];
+            ld_aaddr_parity_reg <= ^queue_data[`OZP_AC_AADDR];
+            ld_baddr_parity_reg <= ^queue_data[`OZP_AC_BADDR];
             ld_idx_reg     <= {LW{1'b0}};
             if (head_asrc == `OZP_ASRC_STORE) begin
               ld_state_reg <= LD_A;
@@ -485,6 +552,7 @@ module ozp_mont_slot #(
         tbl_dst_addr[k] <= {SA{1'b0}};
         tbl_plain[k]    <= 1'b0;
         tbl_last[k]     <= 1'b0;
+        tbl_dst_parity[k] <= 1'b0;
       end
     end else if (ld_can_take) begin
       tbl_asrc[cnt_take_reg[1:0]]     <= head_asrc_eff;
@@ -496,6 +564,7 @@ module ozp_mont_slot #(
       tbl_dst_addr[cnt_take_reg[1:0]] <= queue_data[`OZP_AC_DSTADDR];
       tbl_plain[cnt_take_reg[1:0]]    <= queue_data[`OZP_AC_PLAIN];
       tbl_last[cnt_take_reg[1:0]]     <= queue_data[`OZP_AC_LAST];
+      tbl_dst_parity[cnt_take_reg[1:0]] <= ^queue_data[`OZP_AC_DSTADDR];
     end
   end
 
@@ -523,6 +592,7 @@ module ozp_mont_slot #(
       port_addr_reg  <= wq_pop ? wq_data[SA+63:64] : ld_req_addr;
       port_wdata_reg <= wq_pop ? wq_data[63:0] : 64'd0;
       port_tag_reg   <= ld_req_tag;
+      port_parity_reg <= wq_pop ? wq_data[SA+64] : ^ld_req_addr;
     end
   end
 
@@ -701,8 +771,14 @@ module ozp_mont_slot #(
       .start_parity(is_parity),
       .done        (res_take && res_last),
       .done_parity (res_prod[0]),
+      .pending     (chain_pending),
+      .progress    (chain_progress),
       .late        (result_late)
   );
+
+  assign chain_pending  = queue_valid || (cnt_take_reg != cnt_written_reg);
+  assign chain_progress = ld_can_take || inj_start || chain_taken || (res_take && res_last) ||
+                          wr_skip || (wr_closing_reg && check_wr_done);
 
   // STORE WRITER
   // Results are written in product order once checked. The result buffer has
@@ -732,6 +808,7 @@ module ozp_mont_slot #(
       wr_plain_reg    <= 1'b0;
       wr_parity_reg   <= 1'b0;
       wr_addr_reg     <= {SA{1'b0}};
+      wr_addr_parity_reg <= 1'b0;
       cnt_written_reg <= {CW{1'b0}};
       chain_done_reg  <= 1'b0;
     end else begin
@@ -747,6 +824,7 @@ module ozp_mont_slot #(
         wr_plain_reg  <= tbl_plain[wr_prod];
         wr_parity_reg <= wr_prod[0];
         wr_addr_reg   <= tbl_dst_addr[wr_prod];
+        wr_addr_parity_reg <= tbl_dst_parity[wr_prod];
       end
       if (wr_read) begin
         wr_idx_reg <= wr_idx_reg + 1'b1;
@@ -766,10 +844,11 @@ module ozp_mont_slot #(
   always @(posedge clk) begin
     wr_low1_reg  <= wr_low;
     wr_addr1_reg <= wr_addr_reg + {{(SA - 8) {1'b0}}, wr_idx_reg};
+    wr_addr1_parity_reg <= ^(wr_addr_reg + {{(SA - 8) {1'b0}}, wr_idx_reg});
   end
 
   ozp_fifo #(
-      .WIDTH(SA + 64),
+      .WIDTH(SA + 65),
       .DEPTH(QUEUE_DEPTH),
       .AW   (2)
   ) u_write_queue (
@@ -778,7 +857,7 @@ module ozp_mont_slot #(
       .clear    (!active),
       .in_valid (wr_valid1_reg),
       .in_ready (wq_in_ready),
-      .in_data  ({wr_addr1_reg, wr_low1_reg ? lo_rd_data : hi_rd_data}),
+      .in_data  ({wr_addr1_parity_reg, wr_addr1_reg, wr_low1_reg ? lo_rd_data : hi_rd_data}),
       .out_valid(wq_valid),
       .out_ready(wq_pop),
       .out_data (wq_data),

@@ -85,10 +85,10 @@ module ozp_array_chk (
           product_accept |-> open_reg && !last_seen_reg)
       else $error("slot %0d accepted PRODUCT outside a chain or after its last product", slot);
 
-      a_product_reserved :
+      a_product_parity :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cmd_valid[slot] && is_product |-> !cmd[`OZP_AC_RSVD])
-      else $error("slot %0d PRODUCT with the reserved bit set", slot);
+          cmd_valid[slot] && is_product |-> !(^cmd))
+      else $error("slot %0d PRODUCT with odd parity", slot);
 
       // SLOT STATUS
       a_done_in_chain :
