@@ -377,7 +377,7 @@ product.
 * START {ctx, mod_addr, np_addr, len} is accepted only while ``slot_free`` is
   high. The slot loads the modulus (``len`` words) and n' and drops
   ``slot_free``.
-* PRODUCT {a_src, a_addr, b_src, b_addr, dst_en, dst_addr, plain, last, fence}
+* PRODUCT {a_src, a_addr, b_src, b_addr, dst_en, dst_addr, plain, last, fence, check}
   computes T = A·B·R^−1 (Montgomery, R = 2^(64 len)) or T = A·B (plain, 2 ``len``
   words, quotients forced to zero).
 
@@ -422,6 +422,10 @@ product.
   because the flags and their sum are registered before the 64-bit add.
 * ``cmd_ready`` depends on the command type. START is taken only while
   ``slot_free`` is high, PRODUCT only while a chain runs and the queue has room.
+* ``check`` (bit 51) makes the parity of a PRODUCT command even. The sequencer
+  inverts it when it knows that the chain has gone wrong (see Chain program
+  checks), and the slot checks the parity when its loader takes the command.
+  An odd command is a RESIDUE detection.
 * KEEP repeats the previous product's A operand, also when that was RESULT or
   ONE. RESULT and PREV after a plain product take its high L words.
 * A product written to the store counts as written, for ``chain_done``, fences
@@ -442,9 +446,12 @@ Detections of a slot:
    * - Read-back of a written result
      - RESIDUE
      - at most one per written product, before its ``chain_done``
-   * - Beat count of a row at the wrap entry or at element 0, wrap FIFO consistency, result deadline
+   * - Beat count of a row at the wrap entry or at element 0, wrap FIFO consistency, result deadline, entry timer
      - LENGTH
      - at most one per chain
+   * - Command parity, parity of a load, port or store address, parity of a result copy word
+     - RESIDUE
+     - at most one per chain, shared with the row above
 
 When two sources meet in one cycle the slot gives one pulse, with the code of
 the first row of the table. Every detection of a running chain comes before
@@ -976,7 +983,17 @@ Slot buffers and checks
   ends, so a product that ends a row early is a detection.
 * Result deadline: a product must deliver its last result word within
   (L + 16)(L + 74) cycles of its row 0 entering the array, or the slot raises
-  a LENGTH detection.
+  a LENGTH detection. An entry timer covers the time before row 0 (below).
+* Address codes: the A and B load addresses, each table entry's store address,
+  the writer's address and every word of the write queue keep a parity bit,
+  taken from the command after its own parity check. The port register's
+  parity is formed from the adder output for reads and carried for writes, and
+  it is compared while the request waits.
+* Result copies: every word of the two result copies keeps a parity bit in a
+  128-bit flop vector beside its RAM, written with the word and cleared with
+  the buffer. The bit is read in the same edge as the word, so a read of the
+  word being written gets the old word and the old bit together. A mismatch
+  one cycle after a read is a RESIDUE detection.
 
 Result deadline
 ---------------
@@ -1017,6 +1034,15 @@ A product of one parity starts only after the product two before it has been
 written, so a timer is never restarted while it runs. A flushed slot clears
 its timers.
 
+A product that stops before its row 0 enters (an upset of the loader, issue
+or queue state) never starts its timer. The entry timer runs while the slot
+holds a queued command or a taken product not yet written, and restarts at
+every take, row 0 entry, last result word and written product. It counts the
+same periods and raises LENGTH after 2 (L + 16) of them. The longest healthy
+gap between two of these steps is one product from row 0 to its last result
+word, which the result deadline bounds, plus its write and the next product's
+stage loads, so twice the budget leaves room for both.
+
 Residue check
 -------------
 
@@ -1035,8 +1061,9 @@ the buffers that feed the multipliers:
   the result words as they leave the array. This holds whether the words reach
   the next product straight from an element's result tap (a chained first row,
   or squaring A words taken from the tap) or from the slot's result copies. A
-  copy upset after the residue was taken therefore makes the next product's
-  identity fail.
+  copy upset after the residue was taken makes the next product's identity
+  fail, unless the other operand's residue is 0, and the copy's word parity
+  catches it in every case.
 * KEEP carries the A residue of the product before it, also when that was
   RESULT or ONE.
 * ONE has residue 1.
@@ -1237,7 +1264,42 @@ Every multiply by a table entry loads its A stage from the store while the
 squarings before it run. The slot takes the command as soon as its queue has
 room, so the load starts at least one product ahead of its use. A product lasts
 at least 4 L cycles, and an L-word stage load waits at most five cycles per word
-for the bank, so with w = 1 the slack is not enough to rule out a stall.
+for the bank, so with w = 1 the slack is not enough to rule out a stall. A
+table bank is private to its context, and in the exponent phase only the
+chain's own window reads (MULTIEXP Y and the CRT halves keep their exponent
+in the table's bank) meet the load there, so the load takes at most L + 2
+grants. From L = 5 up that fits the slack. Below it a product may wait a few
+cycles for its entry. The wait depends on the sizes only, never on the
+exponent.
+
+Chain program checks
+--------------------
+
+The chain program and the shared window reader check the state that chooses
+a table entry. A failed check sets a flag of the chain, and every product
+command from then on goes out with odd parity, which the slot reports.
+
+* The window reader keeps a parity bit of each held word, taken from the store
+  data as it arrives, and one of its request (engine, base and position). It
+  counts the words returned since the take and needs exactly two at the pick.
+  A pick from any other state, or a wait past seven cycles, is a fault. The
+  answer carries the parity of the window bits (``win_rsp_check``), inverted
+  on a fault.
+* The program checks that parity at every answer, and the held X part of a
+  joint window keeps a parity bit of its own.
+* Each held table address has a copy, written with it and compared when a
+  command uses it.
+* The exponent squaring counter and the R² squaring counter each have an
+  up-counter beside them. In CP_EXP the counter and its partner add up to w
+  (CP_FIRST, itself a squaring, loads the partner with 1), and in CP_RSQ to the
+  R² squaring count.
+* At the conversion the window queue must hold exactly the windows it uses and
+  no window may be left to fetch. A window command that finds the queue empty
+  with nothing left to fetch is sent at once, marked, instead of waiting.
+* The flags clear when a chain starts, so a retry starts clean.
+
+FOLD's own program (``ozp_exp_fold``), the program's window position and its
+table-build counters have no check.
 
 MODMUL
 ------

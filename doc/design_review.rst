@@ -128,8 +128,8 @@ Found during the build
      - top-level fault case ``fault_lost_row_pe``
    * - A flip in a slot's result buffer after the result's residue was taken is written to the store with fresh ECC, and later residues are taken from the flipped word.
      - high
-     - The check sums the words the store port writes and compares them with the product's kept T residue before the chain is done. A result copy read by the next product is covered through the carried T residue (listed in the README).
-     - array unit case ``readback_flip``; top-level fault case ``fault_result_buffer``
+     - The check sums the words the store port writes and compares them with the product's kept T residue before the chain is done. Each word of the two result copies that the next product reads keeps a parity bit in flops, compared at every read, so a copy upset is caught whatever the residue of the other operand.
+     - array unit case ``readback_flip``; top-level fault cases ``fault_result_buffer`` and ``fault_result_copy`` (R² mod N chosen with residue 0)
    * - A spurious or dropped beat at element 0 is not checked beat by beat, since the length check counts rows.
      - high
      - Beat counts per row and slot at the wrap entry and at element 0, a LENGTH detection on a mismatch.
@@ -156,8 +156,8 @@ Found during the build
      - array unit cases ``wrap_tag_flip`` and ``wrap_desc_flip``, ``fault_wrap_tag``
    * - A result-row flag set in the middle of a product's second-to-last row leaves the product without its result, and only the watchdog sees it, about 395,000 cycles later against 16,000 for a clean job.
      - high
-     - A result deadline per slot and product: the last result word must arrive within (L + 16)(L + 74) cycles of row 0's entry, or LENGTH. The bound covers the worst sharing with at least 19 % to spare.
-     - array unit case ``result_row_flip``, ``fault_last_row``
+     - A result deadline per slot and product: the last result word must arrive within (L + 16)(L + 74) cycles of row 0's entry, or LENGTH. The bound covers the worst sharing with at least 19 % to spare. A product stopped before row 0 enters is caught by an entry timer, which runs while the slot holds work and gives LENGTH after twice that budget without a take, row 0 entry, last result word or written product.
+     - array unit case ``result_row_flip``, ``fault_last_row``, ``fault_entry_stall`` (loader state upset with work queued)
 
 Review of detection and recovery
 ================================
@@ -180,8 +180,8 @@ Review of detection and recovery
      - ``fault_staging_flip``, ``fault_staging_double``, ``fault_staging_late``
    * - A flip in a held window, in ``a_addr`` or in a slot's A-stage load address makes a MODEXP or MULTIEXP multiply by the wrong table entry. The A residue is summed from the store read, so every product checks and the wrong result is released with OK. A result word written to a wrong address passes the read-back the same way.
      - high
-     - Open. The sequencer folds the windows it issues into a residue and compares it with the residue of X from CHECK before release. Each context keeps the residue of every value and table entry as written, and a stage load is compared with the residue of the entry that the window names.
-     - none yet (open, listed in the README)
+     - Each register on the way carries a code checked at use, instead of the proposed window residue fold. The window reader keeps a parity of its held words and request and counts the words returned, and its answer carries the parity of the window bits. Held table addresses have a copy compared at use. Product commands carry even parity in bit 51, which the chain program inverts when it knows of an error, and the slot checks it when it takes the command. The slot's load, port and store addresses keep a parity bit to the store port. A mismatch is a RESIDUE detection of the chain.
+     - ``fault_table_queue``, ``fault_table_load_addr``, ``fault_table_store_addr``, ``fault_window_bits``
    * - A flip in the DMA's realignment registers during a load is stored with a fresh code. A flipped c passes the CRT verification, which reads the same c, and c'^d is released with OK. A flipped p or dp fails both attempts, because the retry reads the same words.
      - high
      - Open. The DMA sums the residue of the operand bytes as they arrive, the store side sums the words written, and the two are compared at ``ld_rsp``. A mismatch is a detection during the load, so the retry reloads.
@@ -216,8 +216,8 @@ Review of detection and recovery
      - none yet (open, listed in the README)
    * - A flip of a MODEXP's program step to the release step is granted, because ``rel_grant`` needs only the context not stopped, and the scrubbed TMP2 is released as 0 with OK. A flip of the squaring counter gives one squaring too many with every check passing.
      - high
-     - The jump to release is caught by the release residue check, whose valid bit only the attempt's final write sets. The extra squaring is open (listed in the README).
-     - ``fault_seq_pc``
+     - The jump to release is caught by the release residue check, whose valid bit only the attempt's final write sets. Each squaring counter (exponent and R²) is paired with an up-counter whose sum must stay at w or at the R² count, and the window count is checked at the conversion. A mismatch marks the next command.
+     - ``fault_seq_pc``, ``fault_square_count``
    * - A watchdog expiry during the drain of a RESIDUE detection, a range failure and a double-bit error in one cycle, or an expiry in a load whose burst then returns SLVERR, have no stated count or status. The interface note, the test plan and the known issues give three different counter rules.
      - low
      - Each failed attempt counts once, in a fixed order of the sources that meet in one cycle, every counted detection sets FAULT, and detections while stopped or after release are not counted. The interface note states it once.
@@ -226,3 +226,27 @@ Review of detection and recovery
      - medium
      - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
      - none yet (open, listed in the README)
+
+Review of the table and address checks
+=======================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The window reader's state flips from WAIT to an unused code, which took the pick branch with both held words zero, or ``got_low_reg`` flips before the low word returns, which takes the low word as the high one. Either gives a wrong window whose parity matches.
+     - high
+     - The reader counts the words returned since the take and a pick needs exactly two. A pick from any state but PICK, or a wait past seven cycles, is a reader fault, and the answer carries odd parity.
+     - reasoning only, no test
+   * - With w = 1 and L up to 4 the A-stage load (L grants, the 3-cycle latency, the drain and the take) does not fit in the one-product slack by the plan's bound, so a product can wait for its table entry.
+     - low
+     - None. A wait changes only the cycle count, and it depends on the job's own traffic on the table bank, not on the exponent. Listed in the README.
+     - reasoning only, no test
+   * - The sticky error flags had no clear, so a detected first attempt would mark the retry too and end FAULT_RESIDUE. The squaring up-counter started at 0, so every healthy job broke the invariant at its first CP_EXP command.
+     - medium
+     - Both flags clear at chain start. The up-counter is loaded with 1 by CP_FIRST, which is itself a squaring.
+     - ``fault_square_count`` (OK with RETRIED), ``modexp_*`` and ``timing_*``

@@ -427,6 +427,21 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_seq_pc``
      - the sequencer's program step of a MODEXP moved from its chain step straight to the release step
      - the release residue check refuses the unwritten result: CNT_RESIDUE 1, OK with RETRIED and the model's result
+   * - ``fault_table_queue``, ``fault_table_load_addr``, ``fault_window_bits``
+     - in a MODEXP of L = 8 (entry i at word 8 i), bit 3 of a held table address, bit 3 of slot 0's A load address in the first cycle of a table entry's load, or bit 0 of the window reader's answer, each 3,000 cycles after the hand-off. Assertions are held off from the flip to the detection
+     - a RESIDUE detection, CNT_RESIDUE 1, CNT_RETRY 1 and no other count, OK with RETRIED and the model's result
+   * - ``fault_table_store_addr``
+     - bit 3 of slot 0's store address as the top table entry of w = 4 is written, with X all ones, so that T15 lands on T14
+     - as ``fault_table_queue``
+   * - ``fault_square_count``
+     - the exponent squaring counter moved from 2 to 3 in CP_EXP, one squaring too many
+     - as ``fault_table_queue``
+   * - ``fault_result_copy``
+     - one bit of word 1 of slot 0's result copy for B words as M(R², PREV) of a two-word MODMUL reads it. N is drawn until R² mod N is 0 modulo 2^16 − 1, so the product identity holds for any B
+     - as ``fault_table_queue``
+   * - ``fault_entry_stall``
+     - slot 0's loader state moved from ready to an unused code while a product of a MODEXP of L = 8 is in flight
+     - a LENGTH detection within 6,104 cycles of the flip (entry timer, 2 (L + 16)(L + 74) plus one product), CNT_RESIDUE 1, OK with RETRIED
    * - ``fault_alu_once``
      - bit 5 of the ALU's first adder result in the first word of the FOLD of a two-word FOLD MODMUL. The word's input residue is already taken, and the word is the copy of X that the fold runs on
      - one ALU detection with the range flag clear and no array detection, CNT_RESIDUE 1 and no other detection count, OK with RETRIED and the model's result, CNT_RETRY 1

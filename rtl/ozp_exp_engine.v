@@ -50,6 +50,7 @@ module ozp_exp_engine #(
     input wire                   prod_a_one,
     input wire                   prod_b_one,
     input wire                   joint,
+    input wire                   chain_bad,    // the job's program found its own fault
 
     // ARRAY SLOT
     output wire                     slot_req,
@@ -138,6 +139,7 @@ module ozp_exp_engine #(
       .prod_a_one (prod_a_one),
       .prod_b_one (prod_b_one),
       .joint      (joint),
+      .chain_bad  (chain_bad),
       .cmd_req    (cmd_req),
       .cmd_data   (cmd_data),
       .cmd_taken  (cmd_taken),

@@ -41,7 +41,8 @@ module ozp_exp_fold #(
     output reg  [`OZP_BANK_AW:0] prod_b0,
     output wire [`OZP_BANK_AW:0] prod_d0,
     output reg                   prod_a_one,
-    output reg                   prod_b_one
+    output reg                   prod_b_one,
+    output wire                  count_bad    // squaring count upset, marks the next chain
 );
 
   localparam BW = `OZP_BANK_AW;
@@ -81,6 +82,8 @@ module ozp_exp_fold #(
   reg  [POS_W-1:0] left_reg;  // windows after the current one
   reg  [POS_W-1:0] pos_reg;
   reg  [      2:0] square_left_reg;
+  reg  [      2:0] square_count_reg;  // squarings since the last window
+  reg              count_bad_reg;
   reg              first_reg;
   reg              done_reg;
 
@@ -159,20 +162,35 @@ module ozp_exp_fold #(
   assign alu_y = FOLD_CK;
   assign alu_m = N_MOD;
   assign done = done_reg;
+  assign count_bad = count_bad_reg;
+
+  // SQUARING COUNT CHECK
+  // The squarings left and the squarings done add up to the window while
+  // the program squares. The flag clears at a stop as well, so that it never
+  // reaches the next job of the context.
+  always @(posedge clk) begin
+    if (!rst_n || stop || (go && (step_reg == F_IDLE))) begin
+      count_bad_reg <= 1'b0;
+    end else if ((step_reg == F_SQUARE) &&
+                 ({1'b0, square_left_reg} + {1'b0, square_count_reg} != {1'b0, window})) begin
+      count_bad_reg <= 1'b1;
+    end
+  end
 
   // PROGRAM
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_reg        <= F_IDLE;
-      phase_reg       <= PH_CHAIN;
-      entry_reg       <= 6'd0;
-      entry_addr_reg  <= {AW{1'b0}};
-      prev_addr_reg   <= {AW{1'b0}};
-      left_reg        <= {POS_W{1'b0}};
-      pos_reg         <= {POS_W{1'b0}};
-      square_left_reg <= 3'd0;
-      first_reg       <= 1'b0;
-      done_reg        <= 1'b0;
+      step_reg         <= F_IDLE;
+      phase_reg        <= PH_CHAIN;
+      entry_reg        <= 6'd0;
+      entry_addr_reg   <= {AW{1'b0}};
+      prev_addr_reg    <= {AW{1'b0}};
+      left_reg         <= {POS_W{1'b0}};
+      pos_reg          <= {POS_W{1'b0}};
+      square_left_reg  <= 3'd0;
+      square_count_reg <= 3'd0;
+      first_reg        <= 1'b0;
+      done_reg         <= 1'b0;
     end else if (stop) begin
       step_reg  <= F_IDLE;
       phase_reg <= PH_CHAIN;
@@ -220,8 +238,9 @@ module ozp_exp_fold #(
                 end
               end
               F_WINDOW: begin
-                first_reg       <= 1'b0;
-                square_left_reg <= window;
+                first_reg        <= 1'b0;
+                square_left_reg  <= window;
+                square_count_reg <= 3'd0;
                 if (left_reg == {POS_W{1'b0}}) begin
                   step_reg <= F_END;
                 end else begin
@@ -231,7 +250,8 @@ module ozp_exp_fold #(
                 end
               end
               F_SQUARE: begin
-                square_left_reg <= square_left_reg - 1'b1;
+                square_left_reg  <= square_left_reg - 1'b1;
+                square_count_reg <= square_count_reg + 1'b1;
                 if (square_left_reg == 3'd1) begin
                   step_reg <= F_WINDOW;
                 end

@@ -46,6 +46,7 @@ module ozp_exp_prog #(
     input wire                  prod_a_one,   // first product's A or B is the value 1
     input wire                  prod_b_one,
     input wire                  joint,        // windows of X and Y together
+    input wire                  chain_bad,    // the job's program found its own fault
 
     // ARRAY COMMANDS
     output wire                   cmd_req,
@@ -466,7 +467,7 @@ module ozp_exp_prog #(
       ((queue_count_reg != {1'b0, needs_window}) | (fetch_left_reg != {(POS_W + 1) {1'b0}}) |
        (fetch_state_reg != WF_IDLE));
   assign head_bad = needs_window & (queue0_reg != queue0_copy_reg);
-  assign mark = window_bad_reg | chain_bad_reg | starved | conv_left | head_bad;
+  assign mark = window_bad_reg | chain_bad_reg | chain_bad | starved | conv_left | head_bad;
 
   // The squaring counters are each paired with an up-counter, and the pair
   // must add up to the window (w squarings per multiply, the first product
@@ -613,27 +614,27 @@ module ozp_exp_prog #(
   // WINDOW FETCH AND QUEUE
   always @(posedge clk) begin
     if (!rst_n) begin
-      fetch_state_reg <= WF_IDLE;
-      fetch_left_reg  <= {(POS_W + 1) {1'b0}};
-      fetch_pos_reg   <= {POS_W{1'b0}};
-      fetch_y_reg     <= 1'b0;
-      x_part_reg      <= 2'd0;
-      queue_count_reg <= 2'd0;
-      queue0_reg      <= {(BW + 1) {1'b0}};
-      queue1_reg      <= {(BW + 1) {1'b0}};
-      queue0_copy_reg <= {(BW + 1) {1'b0}};
-      queue1_copy_reg <= {(BW + 1) {1'b0}};
+      fetch_state_reg   <= WF_IDLE;
+      fetch_left_reg    <= {(POS_W + 1) {1'b0}};
+      fetch_pos_reg     <= {POS_W{1'b0}};
+      fetch_y_reg       <= 1'b0;
+      x_part_reg        <= 2'd0;
+      queue_count_reg   <= 2'd0;
+      queue0_reg        <= {(BW + 1) {1'b0}};
+      queue1_reg        <= {(BW + 1) {1'b0}};
+      queue0_copy_reg   <= {(BW + 1) {1'b0}};
+      queue1_copy_reg   <= {(BW + 1) {1'b0}};
       x_part_parity_reg <= 1'b0;
-      window_bad_reg  <= 1'b0;
+      window_bad_reg    <= 1'b0;
     end else begin
       if (start) begin
-        fetch_y_reg     <= 1'b0;
-        x_part_reg      <= 2'd0;
+        fetch_y_reg       <= 1'b0;
+        x_part_reg        <= 2'd0;
         x_part_parity_reg <= 1'b0;
-        window_bad_reg  <= 1'b0;
-        fetch_left_reg  <= windowed ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
-        fetch_pos_reg   <= top_pos;
-        queue_count_reg <= 2'd0;
+        window_bad_reg    <= 1'b0;
+        fetch_left_reg    <= windowed ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
+        fetch_pos_reg     <= top_pos;
+        queue_count_reg   <= 2'd0;
       end else begin
         case (fetch_state_reg)
           WF_IDLE: begin
@@ -650,10 +651,10 @@ module ozp_exp_prog #(
           default: begin
             if (win_rsp && multi && !fetch_y_reg) begin
               // the Y window at the same position follows at once
-              x_part_reg      <= masked_bits[1:0];
+              x_part_reg        <= masked_bits[1:0];
               x_part_parity_reg <= ^masked_bits[1:0];
-              fetch_y_reg     <= 1'b1;
-              fetch_state_reg <= WF_REQ;
+              fetch_y_reg       <= 1'b1;
+              fetch_state_reg   <= WF_REQ;
             end else if (win_rsp) begin
               fetch_y_reg     <= 1'b0;
               fetch_state_reg <= WF_IDLE;

@@ -84,6 +84,7 @@ module ozp_fault_inject #(
   //         the word from the mask's high word
   //  65     g_slot[0].u_slot.ld_state_reg                      3    slot loader state
   //  66     u_exp_seq.u_window.bits_reg                        5    window bits held for the answer
+  //  67     u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg  3   FOLD squaring counter
   //         60 to 69 have DPI calls of their own (ozp_table_*) and share one polled value,
   //         laid out in the table block below.
   localparam NUM_POINT = 100;
@@ -748,7 +749,8 @@ module ozp_fault_inject #(
   //         50:49 slot context, 53:51 window reader state, 56:54 its engine,
   //         57 window answer, 59:58 B source of the issuing product
   //   high  13:0 wr_addr_reg, 21:14 writer word index, 28:22 B word index,
-  //         29 command queued, 32:30 products taken, 35:33 products written
+  //         29 command queued, 32:30 products taken, 35:33 products written,
+  //         38:36 FOLD program step, 41:39 FOLD squaring counter
   import "DPI-C" function int ozp_table_armed();
   import "DPI-C" function void ozp_table_poll(
     input  int     point,
@@ -809,6 +811,8 @@ module ozp_fault_inject #(
       table_hi[29]     = ozp_pka.u_mont_array.g_slot[0].u_slot.queue_valid;
       table_hi[30+:3]  = ozp_pka.u_mont_array.g_slot[0].u_slot.cnt_take_reg;
       table_hi[33+:3]  = ozp_pka.u_mont_array.g_slot[0].u_slot.cnt_written_reg;
+      table_hi[36+:3]  = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.step_reg;
+      table_hi[39+:3]  = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg;
 
       ozp_table_poll(table_point, table_lo, table_hi, table_mask_lo, table_mask_hi);
 
@@ -848,6 +852,11 @@ module ozp_fault_inject #(
             force ozp_pka.u_exp_seq.u_window.bits_reg =
                 ozp_pka.u_exp_seq.u_window.bits_reg ^ table_mask_lo[`OZP_MAX_WIN-1:0];
             release ozp_pka.u_exp_seq.u_window.bits_reg;
+          end
+          67: begin
+            force ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg =
+                ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg ^ table_mask_lo[2:0];
+            release ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg;
           end
           default: ;
         endcase

@@ -31,6 +31,7 @@ enum Point : int {
   P_RESULT_COPY = 64,
   P_LOADER_STATE = 65,
   P_WINDOW_BITS = 66,
+  P_FOLD_SQUARES = 67,
 };
 
 enum EventKind : int { EV_JOB = 0, EV_DET = 1, EV_STOP = 6 };
@@ -41,6 +42,7 @@ const unsigned kStepExp = 9;
 const unsigned kLoadA = 4;
 const unsigned kLoadReady = 3;
 const unsigned kBsrcPrev = 1;
+const unsigned kFoldSquare = 3;
 
 // Fields of the polled value
 struct Polled {
@@ -53,7 +55,7 @@ struct Polled {
   uint64_t store_addr;
   unsigned write_index, b_index;
   bool queued;
-  unsigned taken, written;
+  unsigned taken, written, fold_step, fold_squares_left;
 
   Polled(uint64_t low, uint64_t high)
       : step(unsigned(low & 31)),
@@ -76,7 +78,9 @@ struct Polled {
         b_index(unsigned((high >> 22) & 127)),
         queued((high >> 29) & 1),
         taken(unsigned((high >> 30) & 7)),
-        written(unsigned((high >> 33) & 7)) {}
+        written(unsigned((high >> 33) & 7)),
+        fold_step(unsigned((high >> 36) & 7)),
+        fold_squares_left(unsigned((high >> 39) & 7)) {}
 };
 
 struct Event {
@@ -154,14 +158,17 @@ uint64_t place(Bench& bench, uint64_t& next, const std::vector<uint8_t>& bytes) 
   return addr;
 }
 
-// A MODEXP or MODMUL of s words with R² supplied. With zero_r2 the modulus is
-// drawn again until R² mod N is 0 modulo 2^16 - 1.
+// A MODEXP or MODMUL of s words with R² supplied, or a FOLD MODEXP
+// (job=foldexp) on N = 2^(64 s) - c. With zero_r2 the modulus is drawn again
+// until R² mod N is 0 modulo 2^16 - 1.
 Descriptor build_job(const Case& c, Bench& bench) {
   std::mt19937_64& rng = bench.rng();
   const std::string job = c.text("job", "modexp");
   const unsigned s = unsigned(c.get("s", 7));
   const unsigned x_bits = unsigned(c.get("xbits", 128));
+  const bool fold = job == "foldexp";
   BigNum n = full_modulus(s, rng);
+  if (fold) n = BigNum::sub(BigNum::power_of_two(64 * s), BigNum((rng() & 0x7fffffffull) | 1));
   if (c.get("zero_r2", 0)) {
     while (residue(r_squared(n, s), s) != 0) n = full_modulus(s, rng);
   }
@@ -175,7 +182,7 @@ Descriptor build_job(const Case& c, Bench& bench) {
   uint64_t next = kDataBase;
   const size_t length = 8ull * s;
   d.set(D_OPCODE, 1, job == "modmul" ? OP_MODMUL : OP_MODEXP);
-  d.set(D_FLAGS, 1, FLAG_R2N);
+  d.set(D_FLAGS, 1, fold ? FLAG_FOLD : FLAG_R2N);
   d.set(D_WINDOW, 1, unsigned(c.get("w", 4)));
   d.set(D_TAG, 4, kTargetTag);
   d.set(D_NWORDS, 2, s);
@@ -188,7 +195,7 @@ Descriptor build_job(const Case& c, Bench& bench) {
     d.set(D_XBITS, 2, x_bits);
     d.set(D_PTR_X, 8, place(bench, next, x.to_be((x_bits + 7) / 8)));
   }
-  d.set(D_PTR_R2N, 8, place(bench, next, r_squared(n, s).to_be(length)));
+  if (!fold) d.set(D_PTR_R2N, 8, place(bench, next, r_squared(n, s).to_be(length)));
   d.set(D_PTR_RESULT, 8, place(bench, next, std::vector<uint8_t>(length, kResultFill)));
   return d;
 }
@@ -229,6 +236,8 @@ bool flip_due(int point, const Polled& v, const Case& c, uint64_t& low, uint64_t
       return v.step == kStepExp && v.load_state == kLoadReady && v.taken != v.written;
     case P_WINDOW_BITS:
       return v.window_answer && v.window_engine == 0 && v.step == kStepExp;
+    case P_FOLD_SQUARES:
+      return v.fold_step == kFoldSquare && v.fold_squares_left == unsigned(c.get("value", 2));
     default:
       return false;
   }
