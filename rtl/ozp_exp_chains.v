@@ -357,6 +357,8 @@ module ozp_exp_chains #(
   end
 
   // FOLD PROGRAM
+  wire fold_count_bad;
+
   ozp_exp_fold #(
       .POS_W(POS_W)
   ) u_fold (
@@ -391,7 +393,8 @@ module ozp_exp_chains #(
       .prod_b0   (fold_b0),
       .prod_d0   (fold_d0),
       .prod_a_one(fold_a_one),
-      .prod_b_one(fold_b_one)
+      .prod_b_one(fold_b_one),
+      .count_bad (fold_count_bad)
   );
 
   ozp_exp_engine #(
@@ -439,6 +442,7 @@ module ozp_exp_chains #(
       .prod_a_one   (fold & fold_a_one),
       .prod_b_one   (fold & fold_b_one),
       .joint        (multi),
+      .chain_bad    (fold_count_bad),
       .slot_req     (slot_req[0]),
       .slot_grant   (slot_grant[0]),
       .slot_grant_id(slot_grant_id),
@@ -503,6 +507,7 @@ module ozp_exp_chains #(
       .prod_a_one   (1'b0),
       .prod_b_one   (1'b0),
       .joint        (1'b0),
+      .chain_bad    (1'b0),
       .slot_req     (slot_req[1]),
       .slot_grant   (slot_grant[1]),
       .slot_grant_id(slot_grant_id),
