@@ -436,6 +436,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_square_count``
      - the exponent squaring counter moved from 2 to 3 in CP_EXP, one squaring too many
      - as ``fault_table_queue``
+   * - ``fault_fold_square_count``
+     - FOLD's squaring counter moved from 2 to 3 in the cycle of the ALU answer that counts a squaring down, in a two-word FOLD MODEXP with X all ones
+     - as ``fault_table_queue``
    * - ``fault_result_copy``
      - one bit of word 1 of slot 0's result copy for B words as M(R², PREV) of a two-word MODMUL reads it. N is drawn until R² mod N is 0 modulo 2^16 − 1, so the product identity holds for any B
      - as ``fault_table_queue``

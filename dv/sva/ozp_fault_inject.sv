@@ -750,7 +750,7 @@ module ozp_fault_inject #(
   //         57 window answer, 59:58 B source of the issuing product
   //   high  13:0 wr_addr_reg, 21:14 writer word index, 28:22 B word index,
   //         29 command queued, 32:30 products taken, 35:33 products written,
-  //         38:36 FOLD program step, 41:39 FOLD squaring counter
+  //         38:36 FOLD program step, 41:39 FOLD squaring counter, 42 FOLD's ALU answer
   import "DPI-C" function int ozp_table_armed();
   import "DPI-C" function void ozp_table_poll(
     input  int     point,
@@ -813,6 +813,7 @@ module ozp_fault_inject #(
       table_hi[33+:3]  = ozp_pka.u_mont_array.g_slot[0].u_slot.cnt_written_reg;
       table_hi[36+:3]  = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.step_reg;
       table_hi[39+:3]  = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg;
+      table_hi[42]     = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.alu_rsp;
 
       ozp_table_poll(table_point, table_lo, table_hi, table_mask_lo, table_mask_hi);
 

@@ -56,6 +56,7 @@ struct Polled {
   unsigned write_index, b_index;
   bool queued;
   unsigned taken, written, fold_step, fold_squares_left;
+  bool fold_answer;
 
   Polled(uint64_t low, uint64_t high)
       : step(unsigned(low & 31)),
@@ -80,7 +81,8 @@ struct Polled {
         taken(unsigned((high >> 30) & 7)),
         written(unsigned((high >> 33) & 7)),
         fold_step(unsigned((high >> 36) & 7)),
-        fold_squares_left(unsigned((high >> 39) & 7)) {}
+        fold_squares_left(unsigned((high >> 39) & 7)),
+        fold_answer((high >> 42) & 1) {}
 };
 
 struct Event {
@@ -237,7 +239,8 @@ bool flip_due(int point, const Polled& v, const Case& c, uint64_t& low, uint64_t
     case P_WINDOW_BITS:
       return v.window_answer && v.window_engine == 0 && v.step == kStepExp;
     case P_FOLD_SQUARES:
-      return v.fold_step == kFoldSquare && v.fold_squares_left == unsigned(c.get("value", 2));
+      // in the cycle of the ALU answer that counts the squaring down
+      return v.fold_step == kFoldSquare && v.fold_squares_left == unsigned(c.get("value", 2)) && v.fold_answer;
     default:
       return false;
   }
@@ -278,7 +281,9 @@ unsigned test_table_flip(const Case& c) {
   };
   hub.poll = [&](int, uint64_t value, uint64_t more, uint64_t& low, uint64_t& high) {
     const Polled v(value, more);
-    if (target_ctx < 0 || v.slot_free || int(v.slot_ctx) != target_ctx) return;
+    // FOLD folds on the ALU between one-product chains, with the slot released
+    const bool slot_held = !v.slot_free && int(v.slot_ctx) == target_ctx;
+    if (target_ctx < 0 || (!slot_held && point != P_FOLD_SQUARES)) return;
     if (!flip_due(point, v, c, low, high)) {
       low = high = 0;
       return;
