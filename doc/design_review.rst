@@ -241,7 +241,7 @@ Review of the table and address checks
    * - The window reader's state flips from WAIT to an unused code, which took the pick branch with both held words zero, or ``got_low_reg`` flips before the low word returns, which takes the low word as the high one. Either gives a wrong window whose parity matches.
      - high
      - The reader counts the words returned since the take and a pick needs exactly two. A pick from any state but PICK, or a wait past seven cycles, is a reader fault, and the answer carries odd parity.
-     - reasoning only, no test
+     - ``fault_window_state`` (WAIT to 7), ``fault_window_low``
    * - With w = 1 and L up to 4 the A-stage load (L grants, the 3-cycle latency, the drain and the take) does not fit in the one-product slack by the plan's bound, so a product can wait for its table entry.
      - low
      - None. A wait changes only the cycle count, and it depends on the job's own traffic on the table bank, not on the exponent. Listed in the README.

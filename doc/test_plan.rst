@@ -430,6 +430,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_table_queue``, ``fault_table_load_addr``, ``fault_window_bits``
      - in a MODEXP of L = 8 (entry i at word 8 i), bit 3 of a held table address, bit 3 of slot 0's A load address in the first cycle of a table entry's load, or bit 0 of the window reader's answer, each 3,000 cycles after the hand-off. Assertions are held off from the flip to the detection
      - a RESIDUE detection, CNT_RESIDUE 1, CNT_RETRY 1 and no other count, OK with RETRIED and the model's result
+   * - ``fault_window_state``, ``fault_window_low``
+     - in the first cycle of the window reader's wait for the target's engine, its state moved from WAIT to the unused code 7, or ``got_low_reg`` set before the low word is back
+     - as ``fault_table_queue``
    * - ``fault_table_store_addr``
      - bit 3 of slot 0's store address as the top table entry of w = 4 is written, with X all ones, so that T15 lands on T14
      - as ``fault_table_queue``

@@ -85,6 +85,8 @@ module ozp_fault_inject #(
   //  65     g_slot[0].u_slot.ld_state_reg                      3    slot loader state
   //  66     u_exp_seq.u_window.bits_reg                        5    window bits held for the answer
   //  67     u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg  3   FOLD squaring counter
+  //  68     u_exp_seq.u_window.state_reg                       3    window reader state
+  //  69     u_exp_seq.u_window.got_low_reg                     1    low word of the window back
   //         60 to 69 have DPI calls of their own (ozp_table_*) and share one polled value,
   //         laid out in the table block below.
   localparam NUM_POINT = 100;
@@ -858,6 +860,14 @@ module ozp_fault_inject #(
             force ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg =
                 ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg ^ table_mask_lo[2:0];
             release ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_fold.square_left_reg;
+          end
+          68: begin
+            force ozp_pka.u_exp_seq.u_window.state_reg = ozp_pka.u_exp_seq.u_window.state_reg ^ table_mask_lo[2:0];
+            release ozp_pka.u_exp_seq.u_window.state_reg;
+          end
+          69: begin
+            force ozp_pka.u_exp_seq.u_window.got_low_reg = ozp_pka.u_exp_seq.u_window.got_low_reg ^ table_mask_lo[0];
+            release ozp_pka.u_exp_seq.u_window.got_low_reg;
           end
           default: ;
         endcase

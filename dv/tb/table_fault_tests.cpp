@@ -32,6 +32,8 @@ enum Point : int {
   P_LOADER_STATE = 65,
   P_WINDOW_BITS = 66,
   P_FOLD_SQUARES = 67,
+  P_WINDOW_STATE = 68,
+  P_WINDOW_LOW = 69,
 };
 
 enum EventKind : int { EV_JOB = 0, EV_DET = 1, EV_STOP = 6 };
@@ -43,6 +45,7 @@ const unsigned kLoadA = 4;
 const unsigned kLoadReady = 3;
 const unsigned kBsrcPrev = 1;
 const unsigned kFoldSquare = 3;
+const unsigned kWindowWait = 3;
 
 // Fields of the polled value
 struct Polled {
@@ -212,7 +215,7 @@ std::array<uint32_t, 7> read_counters(Bench& bench) {
 // Each point flips in the first polled cycle after `delay` that meets its
 // rule. The rules aim at a cycle where the flipped register is about to be
 // used, so that the old RTL releases a wrong result or waits for the watchdog.
-bool flip_due(int point, const Polled& v, const Case& c, uint64_t& low, uint64_t& high) {
+bool flip_due(int point, const Polled& v, const Case& c, uint64_t& low, uint64_t& high, unsigned last_window_state) {
   const uint64_t mask = uint64_t(c.get("mask", 1)) << unsigned(c.get("shift", 0));
   const unsigned len = unsigned(c.get("s", 7)) + 1;
   low = mask;
@@ -238,6 +241,11 @@ bool flip_due(int point, const Polled& v, const Case& c, uint64_t& low, uint64_t
       return v.step == kStepExp && v.load_state == kLoadReady && v.taken != v.written;
     case P_WINDOW_BITS:
       return v.window_answer && v.window_engine == 0 && v.step == kStepExp;
+    case P_WINDOW_STATE:
+    case P_WINDOW_LOW:
+      // the first cycle of the reader's wait for context 0's first engine, before the low word is back
+      return v.window_state == kWindowWait && last_window_state != kWindowWait && v.window_engine == 0 &&
+             v.step == kStepExp;
     case P_FOLD_SQUARES:
       // in the cycle of the ALU answer that counts the squaring down
       return v.fold_step == kFoldSquare && v.fold_squares_left == unsigned(c.get("value", 2)) && v.fold_answer;
@@ -275,6 +283,7 @@ unsigned test_table_flip(const Case& c) {
   uint64_t handoff = 0, flip_cycle = 0;
   int target_ctx = -1;
   bool flipped = false;
+  unsigned last_window_state = 0;
   hub.arm = [&]() {
     if (flipped || !handoff || bench.cycle() < handoff + delay) return -1;
     return point;
@@ -284,7 +293,9 @@ unsigned test_table_flip(const Case& c) {
     // FOLD folds on the ALU between one-product chains, with the slot released
     const bool slot_held = !v.slot_free && int(v.slot_ctx) == target_ctx;
     if (target_ctx < 0 || (!slot_held && point != P_FOLD_SQUARES)) return;
-    if (!flip_due(point, v, c, low, high)) {
+    const bool due = flip_due(point, v, c, low, high, last_window_state);
+    last_window_state = v.window_state;
+    if (!due) {
       low = high = 0;
       return;
     }
