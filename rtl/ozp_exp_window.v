@@ -16,7 +16,7 @@ module ozp_exp_window #(
     output wire [               NE-1:0] win_taken,
     output wire [               NE-1:0] win_rsp,
     output wire [     `OZP_MAX_WIN-1:0] win_rsp_bits,
-    output wire                          win_rsp_check,  // parity of the bits, odd on a reader fault
+    output wire                          win_rsp_check,  // parity of the bits, odd on a fault
 
     // STORE PORT
     output wire                    sreq_valid,
@@ -49,14 +49,6 @@ module ozp_exp_window #(
   reg     [             NE-1:0] rsp_reg;
   reg     [   `OZP_MAX_WIN-1:0] bits_reg;
   reg                           check_reg;
-
-  // READER CHECKS
-  reg                           low_parity_reg;
-  reg                           high_parity_reg;
-  reg                           request_parity_reg;
-  reg     [                1:0] rsp_count_reg;  // words returned since the take
-  reg     [                2:0] wait_count_reg;
-  wire                          reader_bad;
   wire    [WW+`OZP_MAX_WIN-2:0] pair;
   reg     [   `OZP_MAX_WIN-1:0] bits_next;
   reg     [             WW-1:0] lane;
@@ -66,6 +58,15 @@ module ozp_exp_window #(
   wire                          take;
   wire    [                5:0] word_index;
   wire    [   `OZP_BANK_AW-1:0] word_addr;
+
+  // Reader checks
+  reg                           low_parity_reg;
+  reg                           high_parity_reg;
+  reg                           request_parity_reg;
+  reg     [                1:0] rsp_count_reg;  // words returned since the take
+  reg     [                2:0] wait_count_reg;
+  wire                          reader_bad;
+  wire                          request_parity;
 
   assign take         = (state_reg == ST_IDLE) & (|win_req);
   assign win_taken    = grant & {NE{take}};
@@ -100,6 +101,8 @@ module ozp_exp_window #(
   // words back. A pick from any other state, or a wait past the read
   // latency, is a fault as well. The answer then carries odd parity, so the
   // chain that uses it marks its next command.
+  assign request_parity =
+      ^{grant_id, win_req_base[grant_id*BA+:BA], win_req_pos[grant_id*POS_W+:POS_W]};
   assign reader_bad = (^low_reg != low_parity_reg) | (^high_reg != high_parity_reg) |
       (^{engine_reg, base_reg, pos_reg} != request_parity_reg) | (rsp_count_reg != 2'd2) |
       (state_reg != ST_PICK);
@@ -139,9 +142,6 @@ module ozp_exp_window #(
             base_reg    <= win_req_base[grant_id*BA+:BA];
             pos_reg     <= win_req_pos[grant_id*POS_W+:POS_W];
             got_low_reg <= 1'b0;
-            request_parity_reg <= ^{grant_id, win_req_base[grant_id*BA+:BA], win_req_pos[grant_id*POS_W+:POS_W]};
-            rsp_count_reg <= 2'd0;
-            wait_count_reg <= 3'd0;
             state_reg   <= ST_LOW;
           end
         end
@@ -172,6 +172,12 @@ module ozp_exp_window #(
           state_reg           <= ST_IDLE;
         end
       endcase
+
+      if (take) begin
+        request_parity_reg <= request_parity;
+        rsp_count_reg      <= 2'd0;
+        wait_count_reg     <= 3'd0;
+      end
 
       // read data, low word first
       if (srsp_valid) begin

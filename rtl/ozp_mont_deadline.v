@@ -110,8 +110,9 @@ module ozp_mont_deadline (
         entry_periods_reg <= {(LW + 1) {1'b0}};
         entry_wrap_reg    <= 1'b0;
       end else begin
-        entry_wrap_reg <= (entry_cycles_reg == period_reg);
-        entry_cycles_reg <= (entry_cycles_reg == period_reg) ? {PERIOD_W{1'b0}} : entry_cycles_reg + 1'b1;
+        entry_wrap_reg   <= (entry_cycles_reg == period_reg);
+        entry_cycles_reg <= (entry_cycles_reg == period_reg) ? {PERIOD_W{1'b0}} :
+            entry_cycles_reg + 1'b1;
         if (entry_wrap_reg && (entry_periods_reg != entry_limit)) begin
           entry_periods_reg <= entry_periods_reg + 1'b1;
         end

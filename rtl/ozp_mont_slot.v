@@ -334,7 +334,8 @@ module ozp_mont_slot #(
   assign len        = len_reg;
   assign nprime     = nprime_reg;
   assign array_fault = array_det || result_late;
-  assign det_valid  = (check_det || ((array_fault || code_fault_reg) && !array_det_seen_reg)) && active;
+  assign det_valid  = active &&
+      (check_det || ((array_fault || code_fault_reg) && !array_det_seen_reg));
   assign det_code   = check_det ? check_code : code_fault_reg ? `OZP_DET_RESIDUE : `OZP_DET_LENGTH;
 
   // A row or FIFO fault in the array, a missed deadline or a code fault is
@@ -357,7 +358,8 @@ module ozp_mont_slot #(
       (port_valid_reg && (^port_addr_reg != port_parity_reg)) ||
       (wr_begin && !wr_skip && (^tbl_dst_addr[wr_prod] != tbl_dst_parity[wr_prod])) ||
       (wr_busy_reg && (^wr_addr_reg != wr_addr_parity_reg)) ||
-      (ra_read_reg && (^ra_rd_data != ra_parity_reg)) || (rb_read_reg && (^rb_rd_data != rb_parity_reg));
+      (ra_read_reg && (^ra_rd_data != ra_parity_reg)) ||
+      (rb_read_reg && (^rb_rd_data != rb_parity_reg));
 
   always @(posedge clk) begin
     if (!rst_n || !active) begin
