@@ -88,7 +88,8 @@ module ozp_exp_chains #(
     output wire [2*(`OZP_BANK_AW+1)-1:0] win_base,
     input  wire [                   1:0] win_taken,
     input  wire [                   1:0] win_rsp,
-    input  wire [      `OZP_MAX_WIN-1:0] win_bits
+    input  wire [      `OZP_MAX_WIN-1:0] win_bits,
+    input  wire                          win_check
 );
 
   localparam LW = `OZP_LEN_W;
@@ -356,6 +357,8 @@ module ozp_exp_chains #(
   end
 
   // FOLD PROGRAM
+  wire fold_count_bad;
+
   ozp_exp_fold #(
       .POS_W(POS_W)
   ) u_fold (
@@ -390,7 +393,8 @@ module ozp_exp_chains #(
       .prod_b0   (fold_b0),
       .prod_d0   (fold_d0),
       .prod_a_one(fold_a_one),
-      .prod_b_one(fold_b_one)
+      .prod_b_one(fold_b_one),
+      .count_bad (fold_count_bad)
   );
 
   ozp_exp_engine #(
@@ -438,6 +442,7 @@ module ozp_exp_chains #(
       .prod_a_one   (fold & fold_a_one),
       .prod_b_one   (fold & fold_b_one),
       .joint        (multi),
+      .chain_bad    (fold_count_bad),
       .slot_req     (slot_req[0]),
       .slot_grant   (slot_grant[0]),
       .slot_grant_id(slot_grant_id),
@@ -453,7 +458,8 @@ module ozp_exp_chains #(
       .win_base     (win_base[0+:AW]),
       .win_taken    (win_taken[0]),
       .win_rsp      (win_rsp[0]),
-      .win_bits     (win_bits)
+      .win_bits     (win_bits),
+      .win_check    (win_check)
   );
 
   ozp_exp_engine #(
@@ -501,6 +507,7 @@ module ozp_exp_chains #(
       .prod_a_one   (1'b0),
       .prod_b_one   (1'b0),
       .joint        (1'b0),
+      .chain_bad    (1'b0),
       .slot_req     (slot_req[1]),
       .slot_grant   (slot_grant[1]),
       .slot_grant_id(slot_grant_id),
@@ -516,7 +523,8 @@ module ozp_exp_chains #(
       .win_base     (win_base[AW+:AW]),
       .win_taken    (win_taken[1]),
       .win_rsp      (win_rsp[1]),
-      .win_bits     (win_bits)
+      .win_bits     (win_bits),
+      .win_check    (win_check)
   );
 
   assign chain_busy = eng_busy[0];

@@ -50,6 +50,7 @@ module ozp_exp_engine #(
     input wire                   prod_a_one,
     input wire                   prod_b_one,
     input wire                   joint,
+    input wire                   chain_bad,    // the job's program found its own fault
 
     // ARRAY SLOT
     output wire                     slot_req,
@@ -69,7 +70,8 @@ module ozp_exp_engine #(
     output wire [  `OZP_BANK_AW:0] win_base,
     input  wire                    win_taken,
     input  wire                    win_rsp,
-    input  wire [`OZP_MAX_WIN-1:0] win_bits
+    input  wire [`OZP_MAX_WIN-1:0] win_bits,
+    input  wire                    win_check
 );
 
   // ENGINE STATES
@@ -137,6 +139,7 @@ module ozp_exp_engine #(
       .prod_a_one (prod_a_one),
       .prod_b_one (prod_b_one),
       .joint      (joint),
+      .chain_bad  (chain_bad),
       .cmd_req    (cmd_req),
       .cmd_data   (cmd_data),
       .cmd_taken  (cmd_taken),
@@ -147,6 +150,7 @@ module ozp_exp_engine #(
       .win_taken  (win_taken),
       .win_rsp    (win_rsp),
       .win_bits   (win_bits),
+      .win_check  (win_check),
       .win_busy   (win_busy)
   );
 
