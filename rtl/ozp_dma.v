@@ -88,6 +88,7 @@ module ozp_dma (
     output wire [`OZP_NUM_CTX-1:0] st_released,
     output wire [`OZP_NUM_CTX-1:0] st_res_err,
     output wire [`OZP_NUM_CTX-1:0] st_stage_ded,
+    output wire [             1:0] st_stage_sec,
 
     // CONTEXT STATUS
     output wire [`OZP_NUM_CTX-1:0] ctx_busy,
@@ -112,6 +113,7 @@ module ozp_dma (
   localparam WW = `OZP_WORD_W;
   localparam DW = `OZP_AXI_DW;
   localparam LW = `OZP_LEN_W;
+  localparam RES_W = `OZP_RES_W;
 
   // FIXED AXI FIELDS
   assign m_axi_awid    = {`OZP_AXI_IDW{1'b0}};
@@ -144,11 +146,13 @@ module ozp_dma (
   wire [   3:0] load_shift;
   wire [   7:0] load_data_words;
   wire [   1:0] load_lead;
+  wire [   3:0] load_tail;
   wire          beat_valid;
   wire          beat_ready;
   wire [DW-1:0] beat_data;
   wire          beat_err;
   wire [NC-1:0] ar_burst;
+  wire [NC-1:0] ar_cmd_err;
 
   ozp_dma_rd u_rd (
       .clk            (clk),
@@ -187,11 +191,13 @@ module ozp_dma (
       .load_shift     (load_shift),
       .load_data_words(load_data_words),
       .load_lead      (load_lead),
+      .load_tail      (load_tail),
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
       .beat_data      (beat_data),
       .beat_err       (beat_err),
-      .ar_burst       (ar_burst)
+      .ar_burst       (ar_burst),
+      .ar_cmd_err     (ar_cmd_err)
   );
 
   // LOAD UNPACKER
@@ -202,6 +208,9 @@ module ozp_dma (
   wire          unpack_wr_idle;
   wire          ld_done;
   wire [CW-1:0] ld_done_ctx;
+  wire          ld_rsp_det;
+  wire [RES_W-1:0] port_residue;
+  wire [     20:0] port_addr_sum;
 
   ozp_dma_unpack u_unpack (
       .clk            (clk),
@@ -216,6 +225,7 @@ module ozp_dma (
       .load_shift     (load_shift),
       .load_data_words(load_data_words),
       .load_lead      (load_lead),
+      .load_tail      (load_tail),
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
       .beat_data      (beat_data),
@@ -226,14 +236,18 @@ module ozp_dma (
       .wr_addr        (unpack_wr_addr),
       .wr_data        (unpack_wr_data),
       .wr_idle        (unpack_wr_idle),
+      .port_residue   (port_residue),
+      .port_addr_sum  (port_addr_sum),
       .ld_done        (ld_done),
       .ld_done_ctx    (ld_done_ctx),
       .ld_rsp_valid   (ld_rsp_valid),
       .ld_rsp_ctx     (ld_rsp_ctx),
-      .ld_rsp_err     (ld_rsp_err)
+      .ld_rsp_err     (ld_rsp_err),
+      .ld_rsp_det     (ld_rsp_det)
   );
 
   // WRITE SIDE
+  wire [NC-1:0] store_res_err;
   wire          cpl_busy;
   wire          store_busy;
   wire [CW-1:0] store_ctx;
@@ -286,8 +300,9 @@ module ozp_dma (
       .srsp_data    (srsp_data),
       .srsp_ded     (srsp_ded),
       .aw_burst     (aw_burst),
-      .res_err      (st_res_err),
-      .stage_ded    (st_stage_ded)
+      .res_err      (store_res_err),
+      .stage_ded    (st_stage_ded),
+      .stage_sec    (st_stage_sec)
   );
 
   // STORE PORT
@@ -387,6 +402,72 @@ module ozp_dma (
   assign sreq_write = sreq_write_reg;
   assign sreq_addr  = sreq_addr_reg;
   assign sreq_wdata = sreq_wdata_reg;
+
+  // WRITTEN RESIDUE
+  // Only the unpacker writes through the port. The words and addresses that
+  // the store takes are summed here, after the skid and request registers,
+  // and the unpacker compares them with its own sums before it answers.
+  reg           port_taken_reg;
+  reg  [  17:0] port_digits_reg;
+  reg  [SA-1:0] port_addr_reg;
+  reg  [  26:0] port_acc_reg;
+  reg  [  20:0] port_addr_sum_reg;
+  reg  [RES_W-1:0] port_fold_reg;
+  wire [RES_W:0] port_once;
+  wire          port_write;
+
+  assign port_write = sreq_valid && sreq_ready && sreq_write_reg;
+  assign port_once  = {1'b0, port_acc_reg[RES_W-1:0]} + {6'd0, port_acc_reg[26:RES_W]};
+
+  always @(posedge clk) begin
+    if (!rst_n || ld_done) begin
+      port_taken_reg    <= 1'b0;
+      port_digits_reg   <= 18'd0;
+      port_addr_reg     <= {SA{1'b0}};
+      port_acc_reg      <= 27'd0;
+      port_addr_sum_reg <= 21'd0;
+      port_fold_reg     <= {RES_W{1'b0}};
+    end else begin
+      port_taken_reg <= port_write;
+      if (port_write) begin
+        port_digits_reg <= {2'b00, sreq_wdata_reg[15:0]} + {2'b00, sreq_wdata_reg[31:16]} +
+            {2'b00, sreq_wdata_reg[47:32]} + {2'b00, sreq_wdata_reg[63:48]};
+        port_addr_reg <= sreq_addr_reg;
+      end
+      if (port_taken_reg) begin
+        port_acc_reg      <= port_acc_reg + {9'd0, port_digits_reg};
+        port_addr_sum_reg <= port_addr_sum_reg + {{(21 - SA) {1'b0}}, port_addr_reg};
+      end
+      port_fold_reg <= port_once[RES_W-1:0] + {{(RES_W - 1) {1'b0}}, port_once[RES_W]};
+    end
+  end
+
+  assign port_residue  = port_fold_reg;
+  assign port_addr_sum = port_addr_sum_reg;
+
+  // DETECTIONS
+  // Load checks and read command checks join the staged residue check as
+  // residue detections of the context. A load can end before the context's
+  // watchdog has started, when the fault manager still ignores detections,
+  // so these are held until the context is stopped.
+  reg [NC-1:0] load_det_reg;
+  genvar d;
+  generate
+    for (d = 0; d < NC; d = d + 1) begin : g_det
+      localparam [CW-1:0] DET_ID = d;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          load_det_reg[d] <= 1'b0;
+        end else begin
+          load_det_reg[d] <= (load_det_reg[d] || ar_cmd_err[d] || (ld_rsp_det && (ld_rsp_ctx == DET_ID))) &&
+              !ctx_drop[d];
+        end
+      end
+
+      assign st_res_err[d] = store_res_err[d] || load_det_reg[d];
+    end
+  endgenerate
 
   // CONTEXT STATUS
   // Loads are counted from acceptance to the cycle before ld_rsp, so the busy

@@ -46,13 +46,15 @@ module ozp_dma_rd (
     output wire [             3:0] load_shift,       // 1 to 8
     output wire [             7:0] load_data_words,
     output wire [             1:0] load_lead,        // chunks before the top word ends
+    output wire [             3:0] load_tail,        // byte lane of the last string byte
     output wire                    beat_valid,
     input  wire                    beat_ready,
     output wire [ `OZP_AXI_DW-1:0] beat_data,
     output wire                    beat_err,
 
-    // BURST PULSES
-    output wire [`OZP_NUM_CTX-1:0] ar_burst
+    // BURST PULSES AND COMMAND CHECKS
+    output wire [`OZP_NUM_CTX-1:0] ar_burst,
+    output wire [`OZP_NUM_CTX-1:0] ar_cmd_err
 );
 
   localparam NC = `OZP_NUM_CTX;
@@ -67,7 +69,7 @@ module ozp_dma_rd (
   localparam BEAT_AW_PTR = 5;
   localparam LOAD_DEPTH = 4;
   localparam LOAD_AW = 2;
-  localparam INFO_W = CW + SA + `OZP_LEN_W + 7 + 4 + 4 + 8 + 2;
+  localparam INFO_W = CW + SA + `OZP_LEN_W + 7 + 4 + 4 + 8 + 2 + 4;
 
   // LOAD DECODE
   wire [10:0] span_last;
@@ -90,7 +92,7 @@ module ozp_dma_rd (
 
   // Only the error bit of the response, the low span bits and the top bit of
   // the lead difference are used.
-  wire              unused_decode = &{1'b0, m_axi_rresp[0], span_last[3:0], lead_diff[2:0]};
+  wire              unused_decode = &{1'b0, m_axi_rresp[0], lead_diff[2:0]};
 
   // LOAD QUEUE
   wire              load_in_ready;
@@ -110,7 +112,8 @@ module ozp_dma_rd (
     ld_req_haddr[3:0],
     shift_new,
     data_words_new,
-    lead_new
+    lead_new,
+    span_last[3:0]
   };
 
   ozp_fifo #(
@@ -130,7 +133,7 @@ module ozp_dma_rd (
       .count    (unused_load_count)
   );
 
-  assign {load_ctx, load_dst, load_words, load_beats, load_head, load_shift, load_data_words, load_lead} =
+  assign {load_ctx, load_dst, load_words, load_beats, load_head, load_shift, load_data_words, load_lead, load_tail} =
       load_out_data;
 
   // BURST SPLIT
@@ -197,15 +200,9 @@ module ozp_dma_rd (
     end else if (ar_load) begin
       ar_valid_reg <= 1'b1;
       ar_desc_reg  <= ar_grant[0];
-      if (ar_grant[0]) begin
-        ar_addr_reg <= desc_addr_reg;
-        ar_len_reg  <= 8'd7;
-        ar_ctx_reg  <= {CW{1'b0}};
-      end else begin
-        ar_addr_reg <= {split_addr_reg, 4'h0};
-        ar_len_reg  <= {1'b0, burst_beats - 7'd1};
-        ar_ctx_reg  <= split_ctx_reg;
-      end
+      ar_addr_reg  <= ar_addr_new;
+      ar_len_reg   <= ar_len_new;
+      ar_ctx_reg   <= ar_grant[0] ? {CW{1'b0}} : split_ctx_reg;
     end else if (m_axi_arready) begin
       ar_valid_reg <= 1'b0;
     end
@@ -227,6 +224,71 @@ module ozp_dma_rd (
       split_active_reg <= (split_left_reg != burst_beats);
       split_addr_reg   <= split_addr_reg + {{(BEAT_AW - 7) {1'b0}}, burst_beats};
       split_left_reg   <= split_left_reg - burst_beats;
+    end
+  end
+
+  // SPLIT CHECK
+  // The next beat address plus the beats left stays equal to the load's end
+  // beat, which is held with its own parity. A flip of the address, the count
+  // or the end breaks the sum before the next AR is loaded from them.
+  reg  [BEAT_AW-1:0] split_end_reg;
+  reg                split_end_par_reg;
+  reg                split_err_reg;
+  wire [BEAT_AW-1:0] split_end_new;
+  wire [BEAT_AW-1:0] split_sum;
+  wire               split_bad;
+
+  assign split_end_new = ld_req_haddr[`OZP_AXI_AW-1:4] + {{(BEAT_AW - 7) {1'b0}}, beats_new};
+  assign split_sum = split_addr_reg + {{(BEAT_AW - 7) {1'b0}}, split_left_reg};
+  assign split_bad = (split_sum != split_end_reg) || (^{split_end_reg, split_ctx_reg} != split_end_par_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_end_reg     <= {BEAT_AW{1'b0}};
+      split_end_par_reg <= 1'b0;
+      split_err_reg     <= 1'b0;
+    end else begin
+      if (ld_fire) begin
+        split_end_reg     <= split_end_new;
+        split_end_par_reg <= ^{split_end_new, ld_req_ctx};
+      end
+      split_err_reg <= split_active_reg && split_bad;
+    end
+  end
+
+  // AR COMMAND PARITY
+  // The AR register and the held descriptor address carry a parity bit set
+  // as they are loaded. A bad AR of a load is a detection of the context that
+  // the split names, and a bad descriptor AR fails the descriptor read.
+  reg  desc_addr_par_reg;
+  reg  ar_par_reg;
+  reg  ar_err_reg;
+  reg  [CW-1:0] ar_err_ctx_reg;
+  wire ar_bad;
+  wire desc_addr_bad;
+  wire [`OZP_AXI_AW-1:0] ar_addr_new;
+  wire [7:0] ar_len_new;
+
+  assign ar_addr_new = ar_grant[0] ? desc_addr_reg : {split_addr_reg, 4'h0};
+  assign ar_len_new = ar_grant[0] ? 8'd7 : {1'b0, burst_beats - 7'd1};
+  assign ar_bad = ar_valid_reg && (^{ar_addr_reg, ar_len_reg, ar_desc_reg, ar_ctx_reg} != ar_par_reg);
+  assign desc_addr_bad = desc_wait_reg && (^desc_addr_reg != desc_addr_par_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_addr_par_reg <= 1'b0;
+      ar_par_reg        <= 1'b0;
+      ar_err_reg        <= 1'b0;
+      ar_err_ctx_reg    <= {CW{1'b0}};
+    end else begin
+      if (desc_req_valid && desc_req_ready) begin
+        desc_addr_par_reg <= ^desc_req_addr;
+      end
+      if (ar_load) begin
+        ar_par_reg <= ^{ar_addr_new, ar_len_new, ar_grant[0], ar_grant[0] ? {CW{1'b0}} : split_ctx_reg};
+      end
+      ar_err_reg     <= ar_bad && !ar_desc_reg;
+      ar_err_ctx_reg <= ar_ctx_reg;
     end
   end
 
@@ -341,7 +403,7 @@ module ozp_dma_rd (
       desc_rsp_valid_reg <= r_fire && r_desc && m_axi_rlast;
       if (desc_req_valid && desc_req_ready) begin
         desc_err_reg <= 1'b0;
-      end else if (r_fire && r_desc && m_axi_rresp[1]) begin
+      end else if ((r_fire && r_desc && m_axi_rresp[1]) || desc_addr_bad || (ar_bad && ar_desc_reg)) begin
         desc_err_reg <= 1'b1;
       end
     end
@@ -363,6 +425,8 @@ module ozp_dma_rd (
     for (c = 0; c < NC; c = c + 1) begin : g_burst
       localparam [CW-1:0] CTX_ID = c;
       assign ar_burst[c] = m_axi_arvalid && m_axi_arready && !ar_desc_reg && (ar_ctx_reg == CTX_ID);
+      assign ar_cmd_err[c] = (split_err_reg && (split_ctx_reg == CTX_ID)) ||
+          (ar_err_reg && (ar_err_ctx_reg == CTX_ID));
     end
   endgenerate
 

@@ -16,6 +16,7 @@ module ozp_dma_unpack (
     input  wire [             3:0] load_shift,
     input  wire [             7:0] load_data_words,
     input  wire [             1:0] load_lead,
+    input  wire [             3:0] load_tail,
 
     // READ BEATS
     input  wire                   beat_valid,
@@ -31,13 +32,16 @@ module ozp_dma_unpack (
     output wire [`OZP_SADDR_W-1:0] wr_addr,
     output wire [ `OZP_WORD_W-1:0] wr_data,
     input  wire                    wr_idle,   // no write of ours waits at the port
+    input  wire [     `OZP_RES_W-1:0] port_residue,  // folded residue of the words the store took
+    input  wire [              20:0] port_addr_sum,
 
     // RESPONSES
     output wire                  ld_done,
     output wire [`OZP_CTX_W-1:0] ld_done_ctx,
     output wire                  ld_rsp_valid,
     output wire [`OZP_CTX_W-1:0] ld_rsp_ctx,
-    output wire                  ld_rsp_err
+    output wire                  ld_rsp_err,
+    output wire                  ld_rsp_det
 );
 
   localparam CW = `OZP_CTX_W;
@@ -46,12 +50,16 @@ module ozp_dma_unpack (
   localparam DW = `OZP_AXI_DW;
   localparam LW = `OZP_LEN_W;
 
-  localparam [1:0] U_IDLE = 2'd0;
-  localparam [1:0] U_DATA = 2'd1;
-  localparam [1:0] U_ZERO = 2'd2;
-  localparam [1:0] U_DONE = 2'd3;
+  localparam RES_W = `OZP_RES_W;
+  localparam ACC_W = 27;  // 65 beats of up to 2^19 each
 
-  reg  [   1:0] state_reg;
+  localparam [2:0] U_IDLE = 3'd0;
+  localparam [2:0] U_DATA = 3'd1;
+  localparam [2:0] U_ZERO = 3'd2;
+  localparam [2:0] U_DONE = 3'd3;
+  localparam [2:0] U_CHECK = 3'd4;
+
+  reg  [   2:0] state_reg;
   reg  [CW-1:0] ctx_reg;
   reg  [   6:0] beats_left_reg;
   reg  [   7:0] data_left_reg;
@@ -70,6 +78,8 @@ module ozp_dma_unpack (
   reg           rsp_valid_reg;
   reg  [CW-1:0] rsp_ctx_reg;
   reg           rsp_err_reg;
+  reg           rsp_det_reg;
+  reg  [   1:0] check_count_reg;
 
   // LOAD START
   wire [LW-1:0] zero_words;
@@ -130,8 +140,156 @@ module ozp_dma_unpack (
 
   assign beats_over = (beats_left_reg == 7'd0) && (!beat_valid_reg || (step && half_reg));
   assign zero_step  = (state_reg == U_ZERO) && (drop || wr_taken);
-  assign ld_done    = (state_reg == U_DONE) && wr_idle;
+  assign ld_done    = (state_reg == U_CHECK) && (check_count_reg == 2'd2);
   assign ld_done_ctx = ctx_reg;
+
+  // ARRIVAL RESIDUE
+  // The string bytes of every beat are summed mod 2^16 - 1 as the beat leaves
+  // the queue, before any realignment register. A byte is the low half of its
+  // 16-bit digit when its address has the parity of the last byte. The masks
+  // come from registers of their own, so a flip in the realignment state
+  // cannot move the arrival sum along with the written words.
+  reg  [        3:0] arrive_head_reg;
+  reg  [        3:0] arrive_tail_reg;
+  reg                arrive_first_reg;
+  reg  [        6:0] arrive_left_reg;
+  reg                arrive_valid_reg;
+  reg  [       10:0] arrive_low_reg;
+  reg  [       10:0] arrive_high_reg;
+  reg  [  ACC_W-1:0] arrive_acc_reg;
+  reg  [  RES_W-1:0] arrive_fold_reg;
+  wire [       15:0] arrive_lanes;
+  wire [     DW-1:0] arrive_bytes;
+  wire [       10:0] even_sum;
+  wire [       10:0] odd_sum;
+  genvar             lane;
+
+  assign arrive_lanes = (arrive_first_reg ? (16'hffff << arrive_head_reg) : 16'hffff) &
+      ((arrive_left_reg == 7'd1) ? (16'hffff >> (4'd15 - arrive_tail_reg)) : 16'hffff);
+
+  generate
+    for (lane = 0; lane < 16; lane = lane + 1) begin : g_arrive
+      assign arrive_bytes[8*lane+:8] = beat_data[8*lane+:8] & {8{arrive_lanes[lane]}};
+    end
+  endgenerate
+
+  assign even_sum = sum_lanes(
+      {
+        arrive_bytes[119:112],
+        arrive_bytes[103:96],
+        arrive_bytes[87:80],
+        arrive_bytes[71:64],
+        arrive_bytes[55:48],
+        arrive_bytes[39:32],
+        arrive_bytes[23:16],
+        arrive_bytes[7:0]
+      }
+  );
+  assign odd_sum = sum_lanes(
+      {
+        arrive_bytes[127:120],
+        arrive_bytes[111:104],
+        arrive_bytes[95:88],
+        arrive_bytes[79:72],
+        arrive_bytes[63:56],
+        arrive_bytes[47:40],
+        arrive_bytes[31:24],
+        arrive_bytes[15:8]
+      }
+  );
+
+  function [10:0] sum_lanes;
+    input [63:0] bytes;
+    reg [8:0] pair0;
+    reg [8:0] pair1;
+    reg [8:0] pair2;
+    reg [8:0] pair3;
+    begin
+      pair0 = {1'b0, bytes[7:0]} + {1'b0, bytes[15:8]};
+      pair1 = {1'b0, bytes[23:16]} + {1'b0, bytes[31:24]};
+      pair2 = {1'b0, bytes[39:32]} + {1'b0, bytes[47:40]};
+      pair3 = {1'b0, bytes[55:48]} + {1'b0, bytes[63:56]};
+      sum_lanes = ({2'd0, pair0} + {2'd0, pair1}) + ({2'd0, pair2} + {2'd0, pair3});
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_head_reg  <= 4'd0;
+      arrive_tail_reg  <= 4'd0;
+      arrive_first_reg <= 1'b0;
+      arrive_left_reg  <= 7'd0;
+    end else if (start) begin
+      arrive_head_reg  <= load_head;
+      arrive_tail_reg  <= load_tail;
+      arrive_first_reg <= 1'b1;
+      arrive_left_reg  <= load_beats;
+    end else if (beat_load) begin
+      arrive_first_reg <= 1'b0;
+      arrive_left_reg  <= arrive_left_reg - 7'd1;
+    end
+  end
+
+  // The sums are cleared with the beat registers once the load has answered.
+  always @(posedge clk) begin
+    if (!rst_n || rsp_valid_reg || start) begin
+      arrive_valid_reg <= 1'b0;
+      arrive_low_reg   <= 11'd0;
+      arrive_high_reg  <= 11'd0;
+      arrive_acc_reg   <= {ACC_W{1'b0}};
+      arrive_fold_reg  <= {RES_W{1'b0}};
+    end else begin
+      arrive_valid_reg <= beat_load;
+      if (beat_load) begin
+        arrive_low_reg  <= arrive_tail_reg[0] ? odd_sum : even_sum;
+        arrive_high_reg <= arrive_tail_reg[0] ? even_sum : odd_sum;
+      end
+      if (arrive_valid_reg) begin
+        arrive_acc_reg <= arrive_acc_reg + {{(ACC_W - 11) {1'b0}}, arrive_low_reg} +
+            {{(ACC_W - 19) {1'b0}}, arrive_high_reg, 8'd0};
+      end
+      arrive_fold_reg <= fold(arrive_acc_reg);
+    end
+  end
+
+  function [RES_W-1:0] fold;
+    input [ACC_W-1:0] value;
+    reg [RES_W:0] once;
+    begin
+      once = {1'b0, value[RES_W-1:0]} + {{(2 * RES_W + 1 - ACC_W) {1'b0}}, value[ACC_W-1:RES_W]};
+      fold = once[RES_W-1:0] + {{(RES_W - 1) {1'b0}}, once[RES_W]};
+    end
+  endfunction
+
+  // WRITE CHECKS
+  // The addresses handed to the port are summed here and compared with the
+  // sum of the addresses the store took. Both address counters must end
+  // where the load started them to end.
+  reg  [        20:0] addr_sum_reg;
+  reg  [      SA-1:0] data_end_reg;
+  reg  [      SA-1:0] zero_end_reg;
+  wire                residue_match;
+  wire                load_bad;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      addr_sum_reg <= 21'd0;
+      data_end_reg <= {SA{1'b0}};
+      zero_end_reg <= {SA{1'b0}};
+    end else if (start) begin
+      addr_sum_reg <= 21'd0;
+      data_end_reg <= load_dst - {{(SA - 1) {1'b0}}, 1'b1};
+      zero_end_reg <= load_dst + {{(SA - 8) {1'b0}}, load_data_words} + {{(SA - LW) {1'b0}}, zero_words};
+    end else if (wr_taken) begin
+      addr_sum_reg <= addr_sum_reg + {{(21 - SA) {1'b0}}, wr_addr};
+    end
+  end
+
+  // 0 and 2^16 - 1 are the same residue
+  assign residue_match = (arrive_fold_reg == port_residue) ||
+      (((&arrive_fold_reg) || (~|arrive_fold_reg)) && ((&port_residue) || (~|port_residue)));
+  assign load_bad = !residue_match || (addr_sum_reg != port_addr_sum) ||
+      (data_addr_reg != data_end_reg) || (zero_addr_reg != zero_end_reg);
 
   // CONTROL
   always @(posedge clk) begin
@@ -150,6 +308,7 @@ module ozp_dma_unpack (
       err_reg        <= 1'b0;
       beat_valid_reg <= 1'b0;
       half_reg       <= 1'b0;
+      check_count_reg <= 2'd0;
     end else begin
       case (state_reg)
         U_IDLE: begin
@@ -214,7 +373,17 @@ module ozp_dma_unpack (
           end
         end
 
+        U_DONE: begin
+          check_count_reg <= 2'd0;
+          if (wr_idle) begin
+            state_reg <= U_CHECK;
+          end
+        end
+
+        // The last word the store took needs three cycles to reach the port
+        // residue, so the response waits for it.
         default: begin
+          check_count_reg <= check_count_reg + 2'd1;
           if (ld_done) begin
             state_reg <= U_IDLE;
           end
@@ -249,17 +418,22 @@ module ozp_dma_unpack (
       rsp_valid_reg <= 1'b0;
       rsp_ctx_reg   <= {CW{1'b0}};
       rsp_err_reg   <= 1'b0;
+      rsp_det_reg   <= 1'b0;
     end else begin
       rsp_valid_reg <= ld_done;
+      rsp_det_reg   <= ld_done && load_bad && !drop;
       if (ld_done) begin
         rsp_ctx_reg <= ctx_reg;
-        rsp_err_reg <= err_reg;
+        rsp_err_reg <= err_reg || (load_bad && !drop);
       end
     end
   end
 
   assign ld_rsp_valid = rsp_valid_reg;
   assign ld_rsp_ctx   = rsp_ctx_reg;
+  // A detection also marks the response as failed, so the context never
+  // counts this load as done and the retry loads it again.
   assign ld_rsp_err   = rsp_err_reg;
+  assign ld_rsp_det   = rsp_det_reg;
 
 endmodule
