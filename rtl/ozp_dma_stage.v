@@ -14,7 +14,8 @@ module ozp_dma_stage #(
     input  wire                   shift,
     output wire [`OZP_WORD_W-1:0] head0,
     output wire [`OZP_WORD_W-1:0] head1,
-    output wire                   head_ded
+    output wire                   head_ded,
+    output wire [              1:0] head_sec
 );
 
   localparam WW = `OZP_WORD_W;
@@ -86,7 +87,6 @@ module ozp_dma_stage #(
   );
 
   assign head_ded = head0_ded | head1_ded;
-
-  wire unused_sec = &{1'b0, head0_sec, head1_sec};
+  assign head_sec = {head1_sec, head0_sec};
 
 endmodule

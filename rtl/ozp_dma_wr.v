@@ -58,7 +58,8 @@ module ozp_dma_wr (
 
     // STAGING DETECTIONS
     output wire [`OZP_NUM_CTX-1:0] res_err,
-    output wire [`OZP_NUM_CTX-1:0] stage_ded
+    output wire [`OZP_NUM_CTX-1:0] stage_ded,
+    output wire [             1:0] stage_sec    // staged words corrected this cycle
 );
 
   localparam NC = `OZP_NUM_CTX;
@@ -131,6 +132,7 @@ module ozp_dma_wr (
   wire                fill_over;
   wire                finish;
   reg  [         1:0] finish_status;
+  reg                 check_poison_reg;  // a command or realignment check failed in this store
 
   assign st_req_ready = rst_n && (state_reg == S_IDLE);
   assign st_fire      = st_req_valid && st_req_ready;
@@ -198,6 +200,17 @@ module ozp_dma_wr (
       .grant_id(unused_aw_grant_id)
   );
 
+  reg                    aw_par_reg;
+  wire [`OZP_AXI_AW-1:0] aw_addr_new;
+  wire [            7:0] aw_len_new;
+  wire                   aw_last_new;
+  wire                   aw_bad;
+
+  assign aw_addr_new = aw_grant[0] ? cpl_addr_reg : {aw_addr_reg, 4'h0};
+  assign aw_len_new  = aw_grant[0] ? 8'd0 : {1'b0, burst_beats - 7'd1};
+  assign aw_last_new = !aw_grant[0] && (aw_left_reg == burst_beats);
+  assign aw_bad      = aw_valid_reg && (^{aw_addr_out_reg, aw_len_reg, aw_cpl_reg, aw_last_reg} != aw_par_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_valid_reg    <= 1'b0;
@@ -205,18 +218,14 @@ module ozp_dma_wr (
       aw_len_reg      <= 8'd0;
       aw_cpl_reg      <= 1'b0;
       aw_last_reg     <= 1'b0;
+      aw_par_reg      <= 1'b0;
     end else if (aw_load) begin
-      aw_valid_reg <= 1'b1;
-      aw_cpl_reg   <= aw_grant[0];
-      if (aw_grant[0]) begin
-        aw_addr_out_reg <= cpl_addr_reg;
-        aw_len_reg      <= 8'd0;
-        aw_last_reg     <= 1'b0;
-      end else begin
-        aw_addr_out_reg <= {aw_addr_reg, 4'h0};
-        aw_len_reg      <= {1'b0, burst_beats - 7'd1};
-        aw_last_reg     <= (aw_left_reg == burst_beats);
-      end
+      aw_valid_reg    <= 1'b1;
+      aw_cpl_reg      <= aw_grant[0];
+      aw_addr_out_reg <= aw_addr_new;
+      aw_len_reg      <= aw_len_new;
+      aw_last_reg     <= aw_last_new;
+      aw_par_reg      <= ^{aw_addr_new, aw_len_new, aw_grant[0], aw_last_new};
     end else if (m_axi_awready) begin
       aw_valid_reg <= 1'b0;
     end
@@ -293,6 +302,7 @@ module ozp_dma_wr (
   wire [  WW-1:0] head0;
   wire [  WW-1:0] head1;
   wire            head_ded;
+  wire [     1:0] head_sec;
   wire [  DW-1:0] group;
   reg  [  DW-1:0] group_reg;  // decoded head, one load ahead of the beat
   reg             group_bad_reg;  // group_reg holds an uncorrectable word
@@ -333,9 +343,24 @@ module ozp_dma_wr (
   reg  [SW-1:0] w_strb_reg;
   reg           w_last_reg;
   reg  [   3:0] w_count_reg;  // beat within the burst
+  reg  [SW-1:0] w_par_reg;  // byte parity of w_data_reg
+  reg           w_strb_par_reg;
+  reg           w_cpl_reg;
   wire          w_load;
   wire          w_store;
   wire          w_burst_end;
+  wire [SW-1:0] beat_par;
+  wire [SW-1:0] cpl_par;
+  wire [SW-1:0] w_data_par;
+  wire          w_bad;
+
+  generate
+    for (b = 0; b < SW; b = b + 1) begin : g_byte_par
+      assign beat_par[b]   = ^beat_data[8*b+:8];
+      assign cpl_par[b]    = ^cpl_data_reg[8*b+:8];
+      assign w_data_par[b] = ^w_data_reg[8*b+:8];
+    end
+  endgenerate
 
   assign w_load      = (!w_valid_reg || m_axi_wready) && wq_valid;
   assign w_store     = w_load && !wq_cpl;
@@ -353,24 +378,38 @@ module ozp_dma_wr (
       w_valid_reg <= 1'b1;
       w_last_reg  <= w_burst_end;
       w_count_reg <= w_burst_end ? 4'd0 : w_count_reg + 4'd1;
+      w_cpl_reg   <= wq_cpl;
       if (wq_cpl) begin
-        w_data_reg <= cpl_data_reg;
-        w_strb_reg <= {SW{1'b1}};
+        w_data_reg     <= cpl_data_reg;
+        w_strb_reg     <= {SW{1'b1}};
+        w_par_reg      <= cpl_par;
+        w_strb_par_reg <= 1'b0;
       end else begin
-        w_data_reg <= beat_data;
-        w_strb_reg <= beat_strb;
+        w_data_reg     <= beat_data;
+        w_strb_reg     <= beat_strb;
+        w_par_reg      <= beat_par;
+        w_strb_par_reg <= ^beat_strb;
       end
     end else if (m_axi_wready) begin
-      w_valid_reg <= 1'b0;
-      w_data_reg  <= {DW{1'b0}};
-      w_strb_reg  <= {SW{1'b0}};
-      w_last_reg  <= 1'b0;
+      w_valid_reg    <= 1'b0;
+      w_data_reg     <= {DW{1'b0}};
+      w_strb_reg     <= {SW{1'b0}};
+      w_last_reg     <= 1'b0;
+      w_par_reg      <= {SW{1'b0}};
+      w_strb_par_reg <= 1'b0;
+      w_cpl_reg      <= 1'b0;
     end
   end
 
+  // The output beat is checked in the cycle it is offered and its strobes are
+  // cleared on a mismatch, because a flip of the W register cannot be caught
+  // earlier. A result beat also loses its strobes once the store is poisoned,
+  // which covers a beat formed in the cycle of a flip further up.
+  assign w_bad = w_valid_reg && ((w_data_par != w_par_reg) || (^w_strb_reg != w_strb_par_reg));
+
   assign m_axi_wvalid = rst_n && w_valid_reg;
   assign m_axi_wdata  = w_data_reg;
-  assign m_axi_wstrb  = w_strb_reg;
+  assign m_axi_wstrb  = w_strb_reg & {SW{!w_bad && (w_cpl_reg ? !cpl_bad_reg : !check_poison_reg)}};
   assign m_axi_wlast  = w_last_reg;
 
   // GROUP LOADS
@@ -378,15 +417,36 @@ module ozp_dma_wr (
   // second load moves it into the carry, as every load during the burst does.
   assign group_load   = ((state_reg == S_CHECK) && (!check_step_reg || prime_reg)) || w_store;
   assign carry_load   = ((state_reg == S_CHECK) && check_step_reg && prime_reg) || w_store;
-  assign group_poison = group_bad_reg || poison_reg;
+  assign group_poison = group_bad_reg || poison_reg || check_poison_reg;
+
+  // Every byte of the decoded group and of the carry keeps its parity, and
+  // both registers are checked in every cycle.
+  reg  [SW-1:0] group_par_reg;
+  reg  [SW-1:0] carry_par_reg;
+  wire [SW-1:0] group_par;
+  wire [SW-1:0] group_reg_par;
+  wire [SW-1:0] carry_reg_par;
+  wire          realign_bad;
+
+  generate
+    for (b = 0; b < SW; b = b + 1) begin : g_group_par
+      assign group_par[b]     = ^group[8*b+:8];
+      assign group_reg_par[b] = ^group_reg[8*b+:8];
+      assign carry_reg_par[b] = ^carry_reg[8*b+:8];
+    end
+  endgenerate
+
+  assign realign_bad = (group_reg_par != group_par_reg) || (carry_reg_par != carry_par_reg);
 
   always @(posedge clk) begin
     if (!rst_n || finish) begin
       group_reg     <= {DW{1'b0}};
+      group_par_reg <= {SW{1'b0}};
       group_bad_reg <= 1'b0;
       poison_reg    <= 1'b0;
     end else if (group_load) begin
       group_reg     <= group;
+      group_par_reg <= group_par;
       group_bad_reg <= head_ded;
       poison_reg    <= group_poison;
     end
@@ -410,7 +470,8 @@ module ozp_dma_wr (
       .shift     (group_load),
       .head0     (head0),
       .head1     (head1),
-      .head_ded  (head_ded)
+      .head_ded  (head_ded),
+      .head_sec  (head_sec)
   );
 
   // STAGED RESIDUE
@@ -604,11 +665,65 @@ module ozp_dma_wr (
   // CARRY
   always @(posedge clk) begin
     if (!rst_n || finish) begin
-      carry_reg <= {DW{1'b0}};
+      carry_reg     <= {DW{1'b0}};
+      carry_par_reg <= {SW{1'b0}};
     end else if (carry_load) begin
-      carry_reg <= group_reg;
+      carry_reg     <= group_reg;
+      carry_par_reg <= group_par_reg;
     end
   end
+
+  // COMMAND CHECKS
+  // The fields that stay fixed through a store share one parity bit. The
+  // next beat address plus the beats left must stay equal to the end beat,
+  // and the W beat count has a copy. Any failure poisons the store. Before
+  // the release it then ends as a double-bit detection with nothing written,
+  // and after it every later strobe is zero and the job ends FAULT_ECC.
+  reg  [BEAT_AW-1:0] aw_end_reg;
+  reg                fixed_par_reg;
+  reg  [        6:0] w_left_copy_reg;
+  wire [BEAT_AW-1:0] aw_end_new;
+  wire               fixed_bad;
+  wire               aw_sum_bad;
+  wire               w_left_bad;
+  wire               check_hit;
+
+  assign aw_end_new = st_req_haddr[`OZP_AXI_AW-1:4] + {{(BEAT_AW - 7) {1'b0}}, beats_new};
+  assign fixed_bad = (^{ctx_reg, head_reg, tail_reg, offset_reg, prime_reg, beats_reg, aw_end_reg} != fixed_par_reg);
+  assign aw_sum_bad = (aw_addr_reg + {{(BEAT_AW - 7) {1'b0}}, aw_left_reg}) != aw_end_reg;
+  assign w_left_bad = (w_left_reg != w_left_copy_reg) || (w_first_reg != (w_left_reg == beats_reg));
+  assign check_hit = (state_reg != S_IDLE) &&
+      (fixed_bad || aw_sum_bad || w_left_bad || realign_bad || (aw_bad && !aw_cpl_reg) || (w_bad && !w_cpl_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_end_reg       <= {BEAT_AW{1'b0}};
+      fixed_par_reg    <= 1'b0;
+      w_left_copy_reg  <= 7'd0;
+      check_poison_reg <= 1'b0;
+    end else begin
+      if (st_fire) begin
+        aw_end_reg      <= aw_end_new;
+        fixed_par_reg   <= ^{st_req_ctx, st_req_haddr[3:0], span_last[3:0], offset_new, beats_new, aw_end_new};
+        w_left_copy_reg <= beats_new;
+      end else if (w_store) begin
+        w_left_copy_reg <= w_left_copy_reg - 7'd1;
+      end
+      if (st_fire || finish) begin
+        check_poison_reg <= 1'b0;
+      end else if (check_hit) begin
+        check_poison_reg <= 1'b1;
+      end
+    end
+  end
+
+  // A completion whose address or AW fails its parity is written with zero
+  // strobes and answered with an error, which halts its ring.
+  reg  cpl_addr_par_reg;
+  reg  cpl_bad_reg;
+  wire cpl_addr_bad;
+
+  assign cpl_addr_bad = cpl_wait_reg && (^cpl_addr_reg != cpl_addr_par_reg);
 
   // STORE RESPONSE
   always @(posedge clk) begin
@@ -638,19 +753,28 @@ module ozp_dma_wr (
       cpl_data_reg      <= {DW{1'b0}};
       cpl_rsp_valid_reg <= 1'b0;
       cpl_rsp_err_reg   <= 1'b0;
+      cpl_addr_par_reg  <= 1'b0;
+      cpl_bad_reg       <= 1'b0;
     end else begin
       cpl_rsp_valid_reg <= b_fire && bq_cpl;
       if (b_fire && bq_cpl) begin
-        cpl_rsp_err_reg <= m_axi_bresp[1];
+        cpl_rsp_err_reg <= m_axi_bresp[1] || cpl_bad_reg;
         cpl_busy_reg    <= 1'b0;
       end
       if (cpl_req_valid && cpl_req_ready) begin
-        cpl_busy_reg <= 1'b1;
-        cpl_wait_reg <= 1'b1;
-        cpl_addr_reg <= cpl_req_addr;
-        cpl_data_reg <= cpl_req_data;
-      end else if (aw_load && aw_grant[0]) begin
-        cpl_wait_reg <= 1'b0;
+        cpl_busy_reg     <= 1'b1;
+        cpl_wait_reg     <= 1'b1;
+        cpl_addr_reg     <= cpl_req_addr;
+        cpl_data_reg     <= cpl_req_data;
+        cpl_addr_par_reg <= ^cpl_req_addr;
+        cpl_bad_reg      <= 1'b0;
+      end else begin
+        if (aw_load && aw_grant[0]) begin
+          cpl_wait_reg <= 1'b0;
+        end
+        if (cpl_addr_bad || (aw_bad && aw_cpl_reg) || (w_bad && w_cpl_reg)) begin
+          cpl_bad_reg <= 1'b1;
+        end
       end
     end
   end
@@ -661,18 +785,23 @@ module ozp_dma_wr (
   // DETECTION PULSES
   // A residue mismatch is reported only while the context runs, so a store
   // that is dropped anyway adds no count.
-  reg res_err_reg;
-  reg stage_ded_reg;
+  reg       res_err_reg;
+  reg       stage_ded_reg;
+  reg [1:0] stage_sec_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       res_err_reg   <= 1'b0;
       stage_ded_reg <= 1'b0;
+      stage_sec_reg <= 2'd0;
     end else begin
       res_err_reg   <= residue_end && !drop;
-      stage_ded_reg <= group_load && head_ded && !group_poison;
+      stage_ded_reg <= (group_load && head_ded && !group_poison) || (check_hit && !group_poison);
+      stage_sec_reg <= group_load ? ({1'b0, head_sec[0]} + {1'b0, head_sec[1]}) : 2'd0;
     end
   end
+
+  assign stage_sec = stage_sec_reg;
 
   // RELEASE AND BURST PULSES
   genvar c;
