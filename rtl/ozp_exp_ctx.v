@@ -88,7 +88,8 @@ module ozp_exp_ctx #(
     output wire       seq_drained,
     output wire       rel_req,
     input  wire       rel_grant,
-    output wire       det_verify
+    output wire       det_verify,
+    output wire       det_desc
 );
 
   localparam LW = `OZP_LEN_W;
@@ -248,7 +249,9 @@ module ozp_exp_ctx #(
       .chk_m         (chk_m),
       .chk_dst       (chk_dst),
       .check_last    (check_last),
-      .check_exponent(check_exponent)
+      .check_exponent(check_exponent),
+      .check_enable  (running & ~fm_stop),
+      .desc_bad      (det_desc)
   );
 
   assign ld_req = (state_reg == S_LOAD) & ld_enable & ~fm_stop;
