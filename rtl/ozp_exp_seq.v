@@ -77,6 +77,7 @@ module ozp_exp_seq (
     output wire [  `OZP_NUM_CTX-1:0] rel_req,
     input  wire [  `OZP_NUM_CTX-1:0] rel_grant,
     output wire [  `OZP_NUM_CTX-1:0] det_verify,
+    output wire [  `OZP_NUM_CTX-1:0] det_desc,
 
     // STORE PORT
     output wire                    sreq_valid,
@@ -239,7 +240,8 @@ module ozp_exp_seq (
           .seq_drained  (seq_drained[c]),
           .rel_req      (rel_req[c]),
           .rel_grant    (rel_grant[c]),
-          .det_verify   (det_verify[c])
+          .det_verify   (det_verify[c]),
+          .det_desc     (det_desc[c])
       );
     end
   endgenerate
