@@ -175,6 +175,7 @@ module ozp_pka #(
   wire [            NC-1:0] st_released;
   wire [            NC-1:0] st_res_err;
   wire [            NC-1:0] st_stage_ded;
+  wire [               1:0] st_stage_sec;
   wire [            NC-1:0] dma_ctx_busy;
   wire [            NC-1:0] dma_burst;
   wire [            NC-1:0] ctx_drop;
@@ -221,6 +222,7 @@ module ozp_pka #(
   wire [            NC-1:0] rel_req;
   wire [            NC-1:0] rel_grant;
   wire [            NC-1:0] seq_det_verify;
+  wire [            NC-1:0] seq_det_desc;
   wire [            NC-1:0] ded_ctx;
 
   // STORE PORTS
@@ -279,7 +281,7 @@ module ozp_pka #(
       .ev_comp        (ev_comp),
       .ev_err         (ev_err),
       .ev_fault       (ev_fault),
-      .ev_ecc_cor     (ev_ecc_cor),
+      .ev_ecc_cor     (ev_ecc_cor + {1'b0, st_stage_sec}),
       .ev_ecc_unc     (ev_ecc_unc),
       .ev_residue     (ev_residue),
       .ev_range       (ev_range),
@@ -424,6 +426,7 @@ module ozp_pka #(
       .st_released   (st_released),
       .st_res_err    (st_res_err),
       .st_stage_ded  (st_stage_ded),
+      .st_stage_sec  (st_stage_sec),
       .ctx_busy      (dma_ctx_busy),
       .ctx_burst     (dma_burst),
       .ctx_drop      (ctx_drop),
@@ -579,6 +582,7 @@ module ozp_pka #(
       .rel_req       (rel_req),
       .rel_grant     (rel_grant),
       .det_verify    (seq_det_verify),
+      .det_desc      (seq_det_desc),
       .sreq_valid    (sp_req_valid[`OZP_SP_SEQ]),
       .sreq_ready    (sp_req_ready[`OZP_SP_SEQ]),
       .sreq_write    (sp_req_write[`OZP_SP_SEQ]),
@@ -618,7 +622,7 @@ module ozp_pka #(
       .dma_burst     (dma_burst),
       .dma_ctx_busy  (dma_ctx_busy),
       .st_released   (st_released),
-      .st_res_err    (st_res_err),
+      .st_res_err    (st_res_err | seq_det_desc),
       .st_stage_ded  (st_stage_ded),
       .fm_stop       (fm_stop),
       .ctx_drop      (ctx_drop),
