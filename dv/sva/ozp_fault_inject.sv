@@ -76,7 +76,36 @@ module ozp_fault_inject #(
   //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
   //  44     u_exp_seq.g_ctx[i].u_ctx.state_reg                 5    program step of context i,
   //         from the mask's high word, polled with context i's step in bits 8i to 8i + 4
-  localparam NUM_POINT = 45;
+  //  70     u_dma.u_unpack.beat_reg                            128  load beat being realigned,
+  //         mask_lo on bits 63:0 and mask_hi on bits 127:64
+  //  71     u_dma.u_unpack.prev_reg                            64   chunk below the current one,
+  //         and u_dma.u_unpack.shift_reg (4, realignment shift) with mask_hi
+  //  72     not a flip: the DMA's store port is held off for mask_lo cycles, with
+  //         its request hidden from the store and its ready forced low
+  //         70 to 72 are polled with the unpacker state in bits 0 to 2 of the low
+  //         word, its beat valid in bit 4, its context in bits 8 to 9 and the
+  //         data words left in bits 16 to 23. 72 adds the DMA's skid valid in bit 5.
+  //  73     u_dma.u_wr.group_reg                               128  decoded group, masks as for 70
+  //  74     u_dma.u_wr.carry_reg                               128  previous group, masks as for 70
+  //  75     u_dma.u_wr.offset_reg                              4    beat offset in the window
+  //  76     u_dma.u_wr.w_data_reg                              128  W beat, masks as for 70
+  //  77     u_dma.u_wr.aw_addr_reg                             60   next store beat address
+  //         73 to 77 are polled as 40, with the W beat valid in bit 5.
+  //  78     u_exp_seq.g_ctx[i].u_ctx.u_job.ptr_result_reg      64   held PTR_RESULT of context i,
+  //         from the mask's high word
+  //  79     u_dma.u_rd.split_addr_reg                          60   next beat address of a load,
+  //         polled with the split active in bits 0 and 4 and its context in bits 8 to 9
+  localparam NUM_POINT = 100;
+  localparam LOAD_BEAT = 70;
+  localparam LOAD_PREV = 71;
+  localparam PORT_STALL = 72;
+  localparam STORE_GROUP = 73;
+  localparam STORE_CARRY = 74;
+  localparam STORE_OFFSET = 75;
+  localparam STORE_BEAT = 76;
+  localparam STORE_ADDR = 77;
+  localparam HELD_RESULT = 78;
+  localparam SPLIT_ADDR = 79;
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -268,8 +297,9 @@ module ozp_fault_inject #(
           value_lo[0] = ozp_pka.u_mont_array.u_wrap.wr_ptr_reg != ozp_pka.u_mont_array.u_wrap.rd_ptr_reg;
           value_lo[1] = ozp_pka.u_mont_array.u_wrap.flag_reg[ozp_pka.u_mont_array.u_wrap.rd_ptr_reg][0];
         end
-        STAGE_ADDR, STAGE_WORD: begin
+        STAGE_ADDR, STAGE_WORD, STORE_GROUP, STORE_CARRY, STORE_OFFSET, STORE_BEAT, STORE_ADDR: begin
           value_lo[0+:3] = ozp_pka.u_dma.u_wr.state_reg;
+          value_lo[5] = ozp_pka.u_dma.u_wr.w_valid_reg;
           value_lo[8+:2] = ozp_pka.u_dma.u_wr.ctx_reg;
           value_lo[16+:8] = 8'(ozp_pka.u_dma.u_wr.fill_index_reg);
           value_lo[24+:8] = 8'(ozp_pka.u_dma.u_wr.rd_left_reg);
@@ -289,6 +319,18 @@ module ozp_fault_inject #(
           value_lo[8+:5]  = ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg;
           value_lo[16+:5] = ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg;
           value_lo[24+:5] = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg;
+        end
+        LOAD_BEAT, LOAD_PREV, PORT_STALL: begin
+          value_lo[0+:3] = ozp_pka.u_dma.u_unpack.state_reg;
+          value_lo[5] = ozp_pka.u_dma.skid_valid_reg;
+          value_lo[4] = ozp_pka.u_dma.u_unpack.beat_valid_reg;
+          value_lo[8+:2] = ozp_pka.u_dma.u_unpack.ctx_reg;
+          value_lo[16+:8] = ozp_pka.u_dma.u_unpack.data_left_reg;
+        end
+        SPLIT_ADDR: begin
+          value_lo[0] = ozp_pka.u_dma.u_rd.split_active_reg;
+          value_lo[4] = ozp_pka.u_dma.u_rd.split_active_reg;
+          value_lo[8+:2] = ozp_pka.u_dma.u_rd.split_ctx_reg;
         end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
@@ -487,6 +529,49 @@ module ozp_fault_inject #(
           release ozp_pka.u_dma.u_wr.rd_addr_reg;
         end
         if (point == STAGE_WORD) stage_flip(int'(mask_hi), mask_lo);
+        if (point == LOAD_BEAT) begin
+          force ozp_pka.u_dma.u_unpack.beat_reg = ozp_pka.u_dma.u_unpack.beat_reg ^ {mask_hi, mask_lo};
+          release ozp_pka.u_dma.u_unpack.beat_reg;
+        end
+        if (point == LOAD_PREV && mask_lo != 0) begin
+          force ozp_pka.u_dma.u_unpack.prev_reg = ozp_pka.u_dma.u_unpack.prev_reg ^ mask_lo;
+          release ozp_pka.u_dma.u_unpack.prev_reg;
+        end
+        if (point == LOAD_PREV && mask_hi != 0) begin
+          force ozp_pka.u_dma.u_unpack.shift_reg = ozp_pka.u_dma.u_unpack.shift_reg ^ mask_hi[3:0];
+          release ozp_pka.u_dma.u_unpack.shift_reg;
+        end
+        if (point == PORT_STALL && stall_left == 0) begin
+          stall_left = int'(mask_lo);
+          force ozp_pka.u_dma.sreq_valid = 1'b0;
+          force ozp_pka.u_dma.sreq_ready = 1'b0;
+        end
+        if (point == STORE_GROUP) begin
+          force ozp_pka.u_dma.u_wr.group_reg = ozp_pka.u_dma.u_wr.group_reg ^ {mask_hi, mask_lo};
+          release ozp_pka.u_dma.u_wr.group_reg;
+        end
+        if (point == STORE_CARRY) begin
+          force ozp_pka.u_dma.u_wr.carry_reg = ozp_pka.u_dma.u_wr.carry_reg ^ {mask_hi, mask_lo};
+          release ozp_pka.u_dma.u_wr.carry_reg;
+        end
+        if (point == STORE_OFFSET) begin
+          force ozp_pka.u_dma.u_wr.offset_reg = ozp_pka.u_dma.u_wr.offset_reg ^ mask_lo[3:0];
+          release ozp_pka.u_dma.u_wr.offset_reg;
+        end
+        if (point == STORE_BEAT) begin
+          force ozp_pka.u_dma.u_wr.w_data_reg = ozp_pka.u_dma.u_wr.w_data_reg ^ {mask_hi, mask_lo};
+          release ozp_pka.u_dma.u_wr.w_data_reg;
+        end
+        if (point == STORE_ADDR) begin
+          force ozp_pka.u_dma.u_wr.aw_addr_reg = ozp_pka.u_dma.u_wr.aw_addr_reg ^ mask_lo[`OZP_AXI_AW-5:0];
+          release ozp_pka.u_dma.u_wr.aw_addr_reg;
+        end
+        if (point == HELD_RESULT) held_result_flip(int'(mask_hi), mask_lo);
+        if (point == SPLIT_ADDR) begin
+          force ozp_pka.u_dma.u_rd.split_addr_reg =
+              ozp_pka.u_dma.u_rd.split_addr_reg ^ mask_lo[`OZP_AXI_AW-5:0];
+          release ozp_pka.u_dma.u_rd.split_addr_reg;
+        end
         if (point == JOB_STATE) job_flip(int'(mask_hi), mask_lo[2:0]);
         if (point == PROGRAM_STEP) step_flip(int'(mask_hi), mask_lo[4:0]);
         if (point == STORE_REQ) begin
@@ -538,6 +623,19 @@ module ozp_fault_inject #(
               ~ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
           release ozp_pka.u_mont_array.g_pe[7].u_pe.result_row_reg;
         end
+      end
+    end
+  end
+
+  // STORE PORT STALL
+  int stall_left = 0;
+
+  always @(negedge clk) begin
+    if (stall_left > 0) begin
+      stall_left = stall_left - 1;
+      if (stall_left == 0) begin
+        release ozp_pka.u_dma.sreq_valid;
+        release ozp_pka.u_dma.sreq_ready;
       end
     end
   end
@@ -600,6 +698,28 @@ module ozp_fault_inject #(
       default: begin
         force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg ^ bits;
         release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
+      end
+    endcase
+  endtask
+
+  // HELD PTR_RESULT FLIPS
+  task automatic held_result_flip(input int ctx_index, input longint bits);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_job.ptr_result_reg = ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_job.ptr_result_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_job.ptr_result_reg;
+      end
+      1: begin
+        force ozp_pka.u_exp_seq.g_ctx[1].u_ctx.u_job.ptr_result_reg = ozp_pka.u_exp_seq.g_ctx[1].u_ctx.u_job.ptr_result_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[1].u_ctx.u_job.ptr_result_reg;
+      end
+      2: begin
+        force ozp_pka.u_exp_seq.g_ctx[2].u_ctx.u_job.ptr_result_reg = ozp_pka.u_exp_seq.g_ctx[2].u_ctx.u_job.ptr_result_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[2].u_ctx.u_job.ptr_result_reg;
+      end
+      default: begin
+        force ozp_pka.u_exp_seq.g_ctx[3].u_ctx.u_job.ptr_result_reg = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.u_job.ptr_result_reg ^ bits;
+        release ozp_pka.u_exp_seq.g_ctx[3].u_ctx.u_job.ptr_result_reg;
       end
     endcase
   endtask

@@ -1557,7 +1557,8 @@ int status_code(const std::string& name) {
 // Checks the end of a flip case: the target's status and flags are checked by
 // the bench. Every failed attempt counts once, in the named counter only, and
 // each retried completion once in CNT_RETRY.
-void check_attempt_counts(Bench& bench, const Counters& before, const std::string& counter_name) {
+void check_attempt_counts(Bench& bench, const Counters& before, const std::string& counter_name,
+                          unsigned corrected = 0) {
   Counters after = read_counters(bench);
   printf("    counters %s\n", counter_text(after).c_str());
   unsigned failed = 0, retried = 0;
@@ -1592,7 +1593,10 @@ void check_attempt_counts(Bench& bench, const Counters& before, const std::strin
   if (retry_delta != retried)
     bench.fail("CNT_RETRY rose by " + std::to_string(retry_delta) + " for " + std::to_string(retried) + " retried completions");
   accept_counts(bench, R_CNT_RETRY, before.get(R_CNT_RETRY) + retried);
-  if (after.get(R_CNT_ECC_COR) != before.get(R_CNT_ECC_COR)) bench.fail("CNT_ECC_COR moved under a register flip");
+  const uint32_t corrected_delta = after.get(R_CNT_ECC_COR) - before.get(R_CNT_ECC_COR);
+  if (corrected_delta != corrected)
+    bench.fail("CNT_ECC_COR rose by " + std::to_string(corrected_delta) + ", expected " + std::to_string(corrected));
+  while (bench.expected_count(R_CNT_ECC_COR) < after.get(R_CNT_ECC_COR)) bench.expect_count(R_CNT_ECC_COR);
 }
 
 // Cycle from the hand-off at which the case's flip is armed: the phase's aim
@@ -1613,7 +1617,8 @@ bool case_offset(const Case& c, Bench& bench, const std::vector<Chain>& chains, 
 unsigned finish_aimed(const Case& c, Bench& bench, int id, const Counters& before, const std::string& counter_name,
                       bool ran) {
   check_result_memory(bench, id);
-  check_attempt_counts(bench, before, counter_name);
+  // cor= gives the staged words corrected on the way out
+  check_attempt_counts(bench, before, counter_name, unsigned(c.get("cor", 0)));
   return finish_idle(c, bench, ran);
 }
 
@@ -2396,6 +2401,19 @@ unsigned test_release_meets(const Case& c) {
 
 // RELEASE PATH
 
+// Points 70, 71 and 79 flip the DMA's load realignment and split registers
+// with when=load, in the first beat cycle of the target's load number `load`
+// (counted from 0 in the order the loads answer), or once `left` data words
+// of it are left to write. `half`=1 moves the mask to
+// the upper 64 bits of a 128-bit register, or for 71 onto the shift. Point 72
+// holds the DMA's store port for `mask` cycles at `when` as for 70, and the
+// case fails unless the DMA's skid register fills. Points 73 to 77 flip the store's
+// realignment and command registers at `when` as for 40, or with when=check
+// in the residue check step and with when=wbeat while a W beat is held.
+// Point 78 flips the target's held PTR_RESULT `delay` cycles after the
+// hand-off. With expect=fault the job completes with `status` (FAULT_RESIDUE
+// unless named) and RETRIED, and writes nothing.
+//
 // One flip on the result's way out in the target's first attempt: the
 // staging read address (point 40), a staged word (41, `word` 0 to 7 from the
 // buffer's head) or the source address of the store request (42). `when`
@@ -2423,7 +2441,11 @@ unsigned test_release_flip(const Case& c) {
   const uint64_t delay = uint64_t(c.get("delay", 2000));
   const std::string counter_name =
       c.text("counter", expect == "late" ? "ecc" : expect == "clean" ? "none" : "residue");
-  if (expect != "retried" && expect != "clean" && expect != "late") {
+  if (expect == "fault") {
+    bench.jobs()[id].forced_status = status_code(c.text("status", "FAULT_RESIDUE"));
+    expect_retried_ok(bench, id);
+  }
+  if (expect != "retried" && expect != "clean" && expect != "late" && expect != "fault") {
     bench.fail("unknown expect=" + expect);
     return finish(bench, false);
   }
@@ -2436,8 +2458,11 @@ unsigned test_release_flip(const Case& c) {
 
   int ctx = -1;
   uint64_t handoff = 0, flip_cycle = 0;
-  bool flipped = false, store_over = false;
+  bool flipped = false, store_over = false, skid_seen = false;
+  unsigned answered = 0;
+  const unsigned load_index = unsigned(c.get("load", 0));
   hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_LOAD && e.arg0 == ctx && ctx >= 0) answered++;
     if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) {
       ctx = e.arg0;
       handoff = e.cycle;
@@ -2456,21 +2481,32 @@ unsigned test_release_flip(const Case& c) {
     if (point == 44) hit = ((value >> (8 * ctx)) & 31) == step_from && bench.cycle() >= handoff + delay;
     else if (point == 43) hit = ((value >> (8 * ctx)) & 7) == 1 && bench.cycle() >= handoff + delay;
     else if (point == 42) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
+    else if (point == 78) hit = bench.cycle() >= handoff + delay;
     else if (int(dma_ctx) != ctx) hit = false;
+    else if (when == "load")
+      hit = state == 1 && ((value >> 4) & 1) && answered == load_index &&
+            (c.get("left", -1) < 0 || long((value >> 16) & 0xff) == c.get("left", -1));
+    else if (when == "check") hit = state == 2;
+    else if (when == "wbeat") hit = state == 4 && ((value >> 5) & 1);
     else if (when == "fill") hit = state == 1 && (point == 40 || filled > word);
     else if (when == "ready") hit = state == 3;
     else if (when == "send") hit = state == 4;
     if (flipped) {
+      if (point == 72 && ((value >> 5) & 1)) skid_seen = true;
       if (point != 42 && state == 0 && !store_over) {
         store_over = true;
         if (expect == "late") bench.jobs()[id].expect.result_may_write = false;
       }
-      if (point >= 42) store_over = true;
+      if (point >= 42 && (point < 72 || point > 77)) store_over = true;
       return;
     }
     if (!hit) return;
     low = point == 44 ? (step_from ^ step_to) : mask;
-    high = point == 41 ? word : point >= 43 ? uint64_t(ctx) : 0;
+    high = point == 41 ? word : ((point >= 43 && point < 70) || point == 78) ? uint64_t(ctx) : 0;
+    if (point >= 70 && c.get("half", 0)) {
+      high = mask;
+      low = 0;
+    }
     flipped = true;
     flip_cycle = bench.cycle();
     printf("    flip of point %d (mask %s, word %u) at cycle %llu, %llu after the hand-off, DMA state %u\n", point,
@@ -2487,6 +2523,7 @@ unsigned test_release_flip(const Case& c) {
     bench.fail("the flip was never made");
     return finish(bench, false);
   }
+  if (point == 72 && !skid_seen) bench.fail("the DMA's skid register never filled while its port was held");
   if (expect == "late") {
     const uint64_t addr = job.desc.ptr(D_PTR_RESULT), length = 8ull * job.desc.n_words();
     std::vector<uint8_t> seen = bench.mem().read_bytes(addr, length);
