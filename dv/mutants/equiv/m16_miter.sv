@@ -12,12 +12,15 @@ module m16_miter (
     input wire [             3:0] load_shift,
     input wire [             7:0] load_data_words,
     input wire [             1:0] load_lead,
+    input wire [             3:0] load_tail,
     input wire                    beat_valid,
     input wire [ `OZP_AXI_DW-1:0] beat_data,
     input wire                    beat_err,
     input wire [`OZP_NUM_CTX-1:0] ctx_drop,
     input wire                    wr_taken,
-    input wire                    wr_idle
+    input wire                    wr_idle,
+    input wire [  `OZP_RES_W-1:0] port_residue,
+    input wire [            20:0] port_addr_sum
 );
 
   reg                     first_reg = 1'b1;
@@ -32,6 +35,7 @@ module m16_miter (
   wire                    gold_ld_rsp_valid;
   wire [  `OZP_CTX_W-1:0] gold_ld_rsp_ctx;
   wire                    gold_ld_rsp_err;
+  wire                    gold_ld_rsp_det;
   wire                    gate_load_ready;
   wire                    gate_beat_ready;
   wire                    gate_wr_valid;
@@ -42,6 +46,7 @@ module m16_miter (
   wire                    gate_ld_rsp_valid;
   wire [  `OZP_CTX_W-1:0] gate_ld_rsp_ctx;
   wire                    gate_ld_rsp_err;
+  wire                    gate_ld_rsp_det;
 
   always @(posedge clk) begin
     first_reg <= 1'b0;
@@ -66,6 +71,7 @@ module m16_miter (
       .load_shift     (load_shift),
       .load_data_words(load_data_words),
       .load_lead      (load_lead),
+      .load_tail      (load_tail),
       .beat_valid     (beat_valid),
       .beat_ready     (gold_beat_ready),
       .beat_data      (beat_data),
@@ -76,11 +82,14 @@ module m16_miter (
       .wr_addr        (gold_wr_addr),
       .wr_data        (gold_wr_data),
       .wr_idle        (wr_idle),
+      .port_residue   (port_residue),
+      .port_addr_sum  (port_addr_sum),
       .ld_done        (gold_ld_done),
       .ld_done_ctx    (gold_ld_done_ctx),
       .ld_rsp_valid   (gold_ld_rsp_valid),
       .ld_rsp_ctx     (gold_ld_rsp_ctx),
-      .ld_rsp_err     (gold_ld_rsp_err)
+      .ld_rsp_err     (gold_ld_rsp_err),
+      .ld_rsp_det     (gold_ld_rsp_det)
   );
 
   ozp_dma_unpack_mutant u_gate (
@@ -96,6 +105,7 @@ module m16_miter (
       .load_shift     (load_shift),
       .load_data_words(load_data_words),
       .load_lead      (load_lead),
+      .load_tail      (load_tail),
       .beat_valid     (beat_valid),
       .beat_ready     (gate_beat_ready),
       .beat_data      (beat_data),
@@ -106,11 +116,14 @@ module m16_miter (
       .wr_addr        (gate_wr_addr),
       .wr_data        (gate_wr_data),
       .wr_idle        (wr_idle),
+      .port_residue   (port_residue),
+      .port_addr_sum  (port_addr_sum),
       .ld_done        (gate_ld_done),
       .ld_done_ctx    (gate_ld_done_ctx),
       .ld_rsp_valid   (gate_ld_rsp_valid),
       .ld_rsp_ctx     (gate_ld_rsp_ctx),
-      .ld_rsp_err     (gate_ld_rsp_err)
+      .ld_rsp_err     (gate_ld_rsp_err),
+      .ld_rsp_det     (gate_ld_rsp_det)
   );
 
   // OUTPUTS AFTER THE FIRST RESET
@@ -128,6 +141,7 @@ module m16_miter (
       assert (gold_ld_rsp_valid == gate_ld_rsp_valid);
       assert (!gold_ld_rsp_valid || (gold_ld_rsp_ctx == gate_ld_rsp_ctx));
       assert (gold_ld_rsp_err == gate_ld_rsp_err);
+      assert (gold_ld_rsp_det == gate_ld_rsp_det);
     end
   end
 
@@ -154,6 +168,20 @@ module m16_miter (
       assert (u_gold.prev_reg == u_gate.prev_reg);
       assert (u_gold.rsp_valid_reg == u_gate.rsp_valid_reg);
       assert (u_gold.rsp_err_reg == u_gate.rsp_err_reg);
+      assert (u_gold.rsp_det_reg == u_gate.rsp_det_reg);
+      assert (u_gold.check_count_reg == u_gate.check_count_reg);
+      assert (u_gold.arrive_head_reg == u_gate.arrive_head_reg);
+      assert (u_gold.arrive_tail_reg == u_gate.arrive_tail_reg);
+      assert (u_gold.arrive_first_reg == u_gate.arrive_first_reg);
+      assert (u_gold.arrive_left_reg == u_gate.arrive_left_reg);
+      assert (u_gold.arrive_valid_reg == u_gate.arrive_valid_reg);
+      assert (u_gold.arrive_low_reg == u_gate.arrive_low_reg);
+      assert (u_gold.arrive_high_reg == u_gate.arrive_high_reg);
+      assert (u_gold.arrive_acc_reg == u_gate.arrive_acc_reg);
+      assert (u_gold.arrive_fold_reg == u_gate.arrive_fold_reg);
+      assert (u_gold.addr_sum_reg == u_gate.addr_sum_reg);
+      assert (u_gold.data_end_reg == u_gate.data_end_reg);
+      assert (u_gold.zero_end_reg == u_gate.zero_end_reg);
       assert (!u_gold.rsp_valid_reg || (u_gold.rsp_ctx_reg == u_gate.rsp_ctx_reg));
     end
   end
