@@ -177,10 +177,10 @@ Operand load and result store (sequencer to DMA)
 * ``ld_req`` {ctx, haddr, bytes, dst, words}: read the big-endian string of
   ``bytes`` bytes at ``haddr`` and write it as ``words`` store words from ``dst``
   upward, the words above the string zero. ``bytes`` ≤ 8 ``words``.
-  ``ld_rsp_valid`` pulses once every AXI response of the load has arrived and
-  every store write has been accepted, with ``ld_rsp_err`` for any SLVERR or
-  DECERR. The DMA accepts further loads while earlier ones are in flight and
-  answers them in order.
+  ``ld_rsp_valid`` pulses once every AXI response of the load has arrived, every
+  store write has been accepted and the load check below has passed, with
+  ``ld_rsp_err`` for any SLVERR or DECERR or a failed check. The DMA accepts
+  further loads while earlier ones are in flight and answers them in order.
 * ``st_req`` {ctx, src, words, haddr, bytes, res}: read ``words`` store words
   from ``src`` into the staging buffer. ``res`` is a valid bit and the residue
   mod 2^16 − 1 of the value as its producer checked it. A request without the
@@ -210,6 +210,14 @@ Operand load and result store (sequencer to DMA)
   commits the first AW, so ``ctx_drop`` must come straight from a register.
 * ``st_req_bytes`` is at most 512 and at most 8 ``st_req_words``, and
   ``ld_req_bytes`` is at most 8 ``ld_req_words``.
+* A failed load check, or a failed parity or address check of a load's read
+  commands, raises ``st_res_err[c]`` and holds it until ``ctx_drop[c]`` rises.
+  The hold covers a load that ends before the context's watchdog has started.
+* A failed parity or address check of a store's commands, of its group or
+  carry register or of its W beat raises ``st_stage_ded[c]`` once and is then
+  handled as an uncorrectable staged word.
+* ``st_stage_sec`` (0 to 2) counts the staged words corrected in the cycle.
+  It is added to the store's count for CNT_ECC_COR.
 
 ALU operations (sequencer to ALU)
 ---------------------------------
@@ -542,7 +550,10 @@ Fault manager
      - CRT verification mismatch
    * - ``st_res_err[c]``
      - DMA
-     - Staged result residue differs from the checked one (residue detection)
+     - Staged result residue differs from the checked one, or a load or read command check failed (residue detection)
+   * - ``det_desc[c]``
+     - sequencer
+     - Held descriptor fails its parity while the job runs (residue detection, held until the stop)
    * - ``st_stage_ded[c]``
      - DMA
      - Staged result word not correctable (double-bit detection, also after release)
@@ -1456,8 +1467,46 @@ and the memory the value is covered as follows:
   it moves down the buffer. The two head words are decoded into a group register
   one load ahead of the beat that uses them, so the decoders add no logic to the
   beat path.
-* The realignment registers after the decoders (the group and carry registers
-  and the W register) carry no code. A flip there is not detected.
+* Every byte of the group and carry registers keeps a parity bit from the
+  decoder output, and both registers are checked in every cycle. The W
+  register keeps the byte parity of the beat as it was formed, and the beat is
+  checked in the cycle it is offered. A mismatch clears that beat's strobes.
+* The fields that stay fixed through a store (context, head and tail lanes,
+  window offset, prime, beat count and end beat) share one parity bit. The
+  next beat address plus the beats left must equal the end beat, the W beat
+  count has a copy, and the AW register has a parity bit of its own.
+* Any of these checks poisons the store. Before the release point the store
+  ends with ECC, nothing is written and ``st_stage_ded`` pulses, so the
+  attempt fails as on an uncorrectable staged word. From the release point on
+  every later beat goes out with WSTRB zero and the job ends FAULT_ECC. A
+  result beat formed in the cycle of a flip is already held back by the
+  poison when it is offered.
+* A completion record whose address or AW fails its parity is sent with WSTRB
+  zero and answered as a write error, which halts its ring.
+
+Operand loads are checked in the same way. The unpacker sums the string
+bytes of every beat mod 2^16 − 1 as the beat leaves the read queue, before the
+realignment registers, with head and tail masks held in registers of their
+own. The DMA sums the words and the addresses that the store accepts, after
+its skid and request registers. Before the load answers, the two residues
+must agree, the address sums of the unpacker and of the port must agree, and
+both of the unpacker's address counters must end where the load set them to
+end. The response then waits three cycles for the last accepted word. A
+failure sets ``ld_rsp_err``, so the context never counts the load as done and
+the retry loads again. On the read side the next beat address plus the beats
+left must equal the load's end beat, held with a parity bit, and the AR
+register and the held descriptor address carry parity. A bad descriptor AR
+fails that descriptor read. The read checks are registered, so a flip in the
+cycle in which an AR is loaded sends that one burst to the wrong address, and
+only its data is refused.
+
+The descriptor held by each context keeps a parity bit per pointer, one for
+the size and opcode fields and one for the job parameters decoded from them,
+each set from the values being written. They are checked in every cycle, and
+a mismatch while the job runs is a residue detection of the context. The
+retry reads the same copy, so the job ends with FAULT_RESIDUE and writes
+nothing. Between the context and the DMA the store request register carries
+no parity, so a flip of PTR_RESULT there is not detected.
 
 The check and the first group load take the two cycles after the last store
 read, and the prime load of an unaligned result shares them. This adds one

@@ -176,16 +176,16 @@ Review of detection and recovery
      - ``fault_release_src_addr``, ``fault_release_req_src``
    * - A flip in the DMA staging buffer after the store reads, while W is held off, is written out with OK, because the buffer holds plain 64-bit words.
      - high
-     - Staged words keep their SECDED code and are decoded one load ahead of the beat. A double error before the first AW ends the store with ECC, and one after it zeroes the remaining strobes and ends the job with FAULT_ECC. The realignment registers after the decoders carry no code (listed in the README).
-     - ``fault_staging_flip``, ``fault_staging_double``, ``fault_staging_late``
+     - Staged words keep their SECDED code and are decoded one load ahead of the beat. A double error before the first AW ends the store with ECC, and one after it zeroes the remaining strobes and ends the job with FAULT_ECC. The group and carry registers after the decoders keep byte parity and are checked every cycle, the W beat keeps the parity it was formed with, and a mismatch is handled as a double error. Corrected staged words count in CNT_ECC_COR.
+     - ``fault_staging_flip``, ``fault_staging_double``, ``fault_staging_late``, ``fault_store_group``, ``fault_store_carry_late``, ``fault_store_beat_late``
    * - A flip in a held window, in ``a_addr`` or in a slot's A-stage load address makes a MODEXP or MULTIEXP multiply by the wrong table entry. The A residue is summed from the store read, so every product checks and the wrong result is released with OK. A result word written to a wrong address passes the read-back the same way.
      - high
      - Open. The sequencer folds the windows it issues into a residue and compares it with the residue of X from CHECK before release. Each context keeps the residue of every value and table entry as written, and a stage load is compared with the residue of the entry that the window names.
      - none yet (open, listed in the README)
    * - A flip in the DMA's realignment registers during a load is stored with a fresh code. A flipped c passes the CRT verification, which reads the same c, and c'^d is released with OK. A flipped p or dp fails both attempts, because the retry reads the same words.
      - high
-     - Open. The DMA sums the residue of the operand bytes as they arrive, the store side sums the words written, and the two are compared at ``ld_rsp``. A mismatch is a detection during the load, so the retry reloads.
-     - none yet (open, listed in the README)
+     - The unpacker sums the residue of the string bytes as each beat leaves the read queue, and the DMA sums the words and addresses that the store accepts. The residues, the address sums and the end of both address counters are compared before ``ld_rsp``, which waits three cycles for them. A mismatch sets ``ld_rsp_err`` and a residue detection held until the stop, so the retry reloads. The read split keeps its address plus beats left equal to a parity-protected end beat, and the AR register carries parity. A flip of the split address in the cycle its AR is loaded still sends that one burst to the wrong address, and its data is refused by the load check (``fault_load_split_addr`` is a listed known failure for that read).
+     - ``fault_load_beat_crt``, ``fault_load_prev``, ``fault_load_shift``, ``fault_load_split_addr``
    * - A watchdog expiry in the middle of a load makes the DMA drop the load's store writes and still give ``ld_rsp``. By ``fm_retry`` every load has answered, so the retry starts from a partly written operand, and a MODEXP completes OK with a wrong result.
      - high
      - None needed. A load answers only after every store write of it is done, writes are blocked while ``ctx_drop`` is high, and the context marks its operands loaded only in the load wait, which a stop leaves one cycle later, so a load that lost a write is never counted as loaded and the retry reloads.
@@ -212,8 +212,8 @@ Review of detection and recovery
      - none yet (open, listed in the README)
    * - The descriptor held through the job has no protection. A flip of PTR_RESULT writes the result over another buffer with OK, and flips of X_BITS, WINDOW, TAG or INDEX give a wrong result or record. The retry uses the same held copy, and the ring entry may already be reused.
      - high
-     - Open. The held descriptor carries SECDED per 64-bit field, decoded at each use, and a double error ends the job with FAULT_ECC. The DMA's command registers carry parity, checked before the first AR or AW.
-     - none yet (open, listed in the README)
+     - The held descriptor keeps a parity bit per pointer, one for the size fields and one for the decoded job parameters, checked every cycle. A mismatch while the job runs is a residue detection, and the retry fails the same way, so the job ends FAULT_RESIDUE with nothing written. Parity replaces the proposed SECDED, because a retry that fails again already ends the job safely and a parity bit needs no decoder at each use. The DMA's store commands carry parity and an address sum, checked before the first AW and at every beat after it. TAG and INDEX are held by the ring manager and are not covered here.
+     - ``fault_held_ptr_result``, ``fault_store_offset``, ``fault_store_aw_addr``
    * - A flip of a MODEXP's program step to the release step is granted, because ``rel_grant`` needs only the context not stopped, and the scrubbed TMP2 is released as 0 with OK. A flip of the squaring counter gives one squaring too many with every check passing.
      - high
      - The jump to release is caught by the release residue check, whose valid bit only the attempt's final write sets. The extra squaring is open (listed in the README).

@@ -157,17 +157,17 @@ Global registers
      - CNT_ECC_COR
      - RO
      - 0
-     - Store reads corrected for a single-bit error (a word read several times counts each time)
+     - Store reads and staged result words corrected for a single-bit error (a word read several times counts each time)
    * - 0x034
      - CNT_ECC_UNC
      - RO
      - 0
-     - Store reads and staged result words with a double-bit error
+     - Store reads and staged result words with a double-bit error, and failed parity or address checks of a result store's commands and realignment registers
    * - 0x038
      - CNT_RESIDUE
      - RO
      - 0
-     - Failed attempts ended by a residue, row or beat check of the array, the auxiliary ALU's results or the released result
+     - Failed attempts ended by a residue, row or beat check of the array, the auxiliary ALU's results, the released result, an operand load, a load's read commands or the held descriptor
    * - 0x03C
      - CNT_RANGE
      - RO
@@ -336,6 +336,10 @@ the next CMD write to the ring.
 A bus error on a descriptor read completes that slot with BUS_ERROR. A bus
 error on a completion write halts the ring (STATUS.HALTED), sets its ERR bit,
 and does not advance CQ_TAIL. A halted ring fetches nothing until CMD.RESET.
+A descriptor read whose address fails its parity check in the DMA is handled
+as a bus error on that read, and a completion record whose address fails its
+parity check is written with WSTRB zero and handled as a completion write
+error.
 
 Descriptor
 ==========
@@ -596,7 +600,7 @@ Status codes
      - SLVERR or DECERR on a descriptor, operand or result access of the job
    * - 8
      - FAULT_RESIDUE
-     - Residue check, or the row-count check of a product, failed in both attempts
+     - Residue check, the row-count check of a product, a load check or the held descriptor's parity failed in both attempts
    * - 9
      - FAULT_RANGE
      - Range check failed in both attempts
@@ -605,7 +609,7 @@ Status codes
      - CRT verification failed in both attempts
    * - 11
      - FAULT_ECC
-     - Uncorrectable store or staging error in both attempts, or an uncorrectable staged word after release
+     - Uncorrectable store or staging error or a failed store command check in both attempts, or either of them after release
    * - 12
      - FAULT_WATCHDOG
      - Watchdog expired in both attempts
@@ -642,13 +646,18 @@ checked on its way out of the store:
   formed. A single-bit error is corrected and not counted. A double-bit error
   is a double-bit detection.
 
+* The group and carry registers after the staging decoders keep a parity bit
+  per byte, the W beat keeps the byte parity it was formed with, and the
+  store's address, length, lane and offset registers carry parity or an
+  address sum. A failure is handled as a double-bit error in a staged word.
+
 Either detection before the release point fails the attempt with no result
 byte written. From the release point on, the burst always finishes:
 
-* A double-bit error in a staged word found after the release point gives
-  WSTRB zero on that beat and on every later beat of the result. The job
-  completes with FAULT_ECC and is not retried. The bytes written before it are
-  bytes of the correct result.
+* A double-bit error in a staged word, or a failed store command or beat check,
+  found after the release point gives WSTRB zero on that beat and on every
+  later beat of the result. The job completes with FAULT_ECC and is not
+  retried. The bytes written before it are bytes of the correct result.
 * Any other detection, abort or ring reset from the release point on is not
   acted on and not counted. The job completes with its own status.
 
@@ -660,6 +669,20 @@ ring arrives before the job has ended, the job ends with ABORTED (or with no
 completion record for a ring reset) and no further attempt starts. RETRIED is
 set only if a restart had already happened. A stop of a context with no
 detection behind it is treated as a watchdog expiry of that attempt.
+
+Every operand load is checked before it answers. The residue mod 2^16 − 1 of
+the string bytes as they leave the read queue must equal the residue of the
+words that the store accepted, the addresses written must be the load's own,
+and the read commands must pass their parity and address checks. A failure
+is a residue detection of the attempt, and the retry loads every operand
+again. It is held until the context stops, so a load that ends before the
+watchdog has started is still counted.
+
+Each context keeps the descriptor it runs with, with parity on every pointer,
+on the size and opcode fields and on the parameters decoded from them. A
+mismatch while the job runs is a residue detection. The retry runs with the
+same copy and fails again, so the job completes with FAULT_RESIDUE and
+RETRIED and writes no result.
 
 A bus error on an operand read and a detection in the same attempt are
 resolved in favour of the detection. The retry then loads every operand again,

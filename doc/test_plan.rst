@@ -319,6 +319,26 @@ Injection points
      - ``u_aux_alu.sa_r1_reg`` (the ALU's first adder result, outside the array), polled with ``sa_valid_reg``, ``op_reg`` and ``ctx_reg``
      - 64
      - ``fault_alu_once``, ``fault_alu_twice``
+   * - 70, 71
+     - ``u_dma.u_unpack.beat_reg``, ``prev_reg`` and ``shift_reg`` (outside the array, the shift with the mask's high word), polled with the unpacker state, beat valid and context
+     - 128, 64, 4
+     - ``fault_load_beat_crt``, ``fault_load_prev``, ``fault_load_shift``
+   * - 72
+     - no flip: the DMA's store port is held off for a number of cycles, its request hidden from the store and its ready forced low, polled as 70 with the skid valid
+     - none
+     - ``fault_port_stall_load``
+   * - 73 to 77
+     - ``u_dma.u_wr.group_reg``, ``carry_reg``, ``offset_reg``, ``w_data_reg`` and ``aw_addr_reg``, polled as point 40 with the W beat valid
+     - 128, 128, 4, 128, 60
+     - ``fault_store_*``
+   * - 78
+     - ``u_exp_seq.g_ctx[i].u_ctx.u_job.ptr_result_reg`` (held PTR_RESULT)
+     - 64
+     - ``fault_held_ptr_result``
+   * - 79
+     - ``u_dma.u_rd.split_addr_reg`` (next beat address of a load), polled with the split's active flag and context
+     - 60
+     - ``fault_load_split_addr``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -414,7 +434,7 @@ RETRIED, and CNT_RETRY counts it.
      - as ``fault_release_src_addr``
    * - ``fault_staging_flip``
      - one bit of a staged result word while the result waits to be sent
-     - corrected by the staging buffer's SECDED: OK without RETRIED and the model's result
+     - corrected by the staging buffer's SECDED: OK without RETRIED and the model's result, CNT_ECC_COR 1
    * - ``fault_staging_double``
      - two bits of one staged word before the first AW
      - an ECC detection, no result byte written in the first attempt, OK with RETRIED
@@ -427,6 +447,27 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_seq_pc``
      - the sequencer's program step of a MODEXP moved from its chain step straight to the release step
      - the release residue check refuses the unwritten result: CNT_RESIDUE 1, OK with RETRIED and the model's result
+   * - ``fault_load_beat_crt``
+     - bit 100 of the unpacker's beat register in the first beat of c of an RSA CRT job (byte-misaligned operands)
+     - the load check fails before ``ld_rsp``, CNT_RESIDUE 1, OK with RETRIED and the model's result
+   * - ``fault_load_prev``, ``fault_load_shift``
+     - bit 40 of the unpacker's lower chunk in the load of N of a CRT job, or bit 1 of its shift in a MODEXP load
+     - as ``fault_load_beat_crt``
+   * - ``fault_port_stall_load``
+     - the DMA's store port held off for 12 cycles while the unpacker writes c of a CRT job
+     - the skid register fills, OK without RETRIED and the model's result, nothing counted
+   * - ``fault_load_split_addr``
+     - bit 0 of the next beat address of the first load of a MODEXP, before its AR
+     - the split's address sum fails, CNT_RESIDUE 1, OK with RETRIED
+   * - ``fault_store_group``, ``fault_store_offset``, ``fault_store_aw_addr``
+     - one bit of the store's group register, window offset or next beat address during the staged residue check
+     - a double-bit detection before release, no result byte written in the first attempt, CNT_ECC_UNC 1, OK with RETRIED
+   * - ``fault_store_carry_late``, ``fault_store_beat_late``
+     - one bit of the carry register or of the held W beat after the first result AW
+     - FAULT_ECC without a retry, no wrong byte in memory, at least one result byte left unwritten
+   * - ``fault_held_ptr_result``
+     - bit 6 of the target's held PTR_RESULT 1,500 cycles after the hand-off
+     - a residue detection in each attempt, FAULT_RESIDUE with RETRIED, CNT_RESIDUE 2, nothing written at either address
    * - ``fault_alu_once``
      - bit 5 of the ALU's first adder result in the first word of the FOLD of a two-word FOLD MODMUL. The word's input residue is already taken, and the word is the copy of X that the fold runs on
      - one ALU detection with the range flag clear and no array detection, CNT_RESIDUE 1 and no other detection count, OK with RETRIED and the model's result, CNT_RETRY 1
