@@ -35,6 +35,7 @@ module ozp_dma_wr (
     input  wire [`OZP_SADDR_W-1:0] st_req_src,
     input  wire [  `OZP_LEN_W-1:0] st_req_words,
     input  wire [ `OZP_AXI_AW-1:0] st_req_haddr,
+    input  wire                    st_req_haddr_par,
     input  wire [             9:0] st_req_bytes,
     input  wire [    `OZP_RES_W:0] st_req_res,     // {valid, residue}
     output wire                    st_rsp_valid,
@@ -682,6 +683,7 @@ module ozp_dma_wr (
   reg  [BEAT_AW-1:0] aw_end_reg;
   reg                fixed_par_reg;
   reg  [        6:0] w_left_copy_reg;
+  reg                haddr_bad_reg;  // the request's address failed its parity
   wire [BEAT_AW-1:0] aw_end_new;
   wire               fixed_bad;
   wire               aw_sum_bad;
@@ -692,17 +694,19 @@ module ozp_dma_wr (
   assign fixed_bad = (^{ctx_reg, head_reg, tail_reg, offset_reg, prime_reg, beats_reg, aw_end_reg} != fixed_par_reg);
   assign aw_sum_bad = (aw_addr_reg + {{(BEAT_AW - 7) {1'b0}}, aw_left_reg}) != aw_end_reg;
   assign w_left_bad = (w_left_reg != w_left_copy_reg) || (w_first_reg != (w_left_reg == beats_reg));
-  assign check_hit = (state_reg != S_IDLE) &&
-      (fixed_bad || aw_sum_bad || w_left_bad || realign_bad || (aw_bad && !aw_cpl_reg) || (w_bad && !w_cpl_reg));
+  assign check_hit = (state_reg != S_IDLE) && (haddr_bad_reg || fixed_bad || aw_sum_bad || w_left_bad ||
+      realign_bad || (aw_bad && !aw_cpl_reg) || (w_bad && !w_cpl_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_end_reg       <= {BEAT_AW{1'b0}};
       fixed_par_reg    <= 1'b0;
       w_left_copy_reg  <= 7'd0;
+      haddr_bad_reg    <= 1'b0;
       check_poison_reg <= 1'b0;
     end else begin
       if (st_fire) begin
+        haddr_bad_reg   <= (^st_req_haddr != st_req_haddr_par);
         aw_end_reg      <= aw_end_new;
         fixed_par_reg   <= ^{st_req_ctx, st_req_haddr[3:0], span_last[3:0], offset_new, beats_new, aw_end_new};
         w_left_copy_reg <= beats_new;

@@ -13,6 +13,7 @@ module ozp_exp_job #(
     input  wire [`OZP_DESC_W-1:0] job_desc,
     output wire [            7:0] check_status,
     output wire [`OZP_AXI_AW-1:0] ptr_result,
+    output wire                   ptr_result_par,
 
     // JOB PARAMETERS
     output wire                   run,
@@ -610,5 +611,9 @@ module ozp_exp_job #(
   // The retry reads the same held copy, so it fails again and the job ends
   // with a fault status.
   assign desc_bad = check_enable && bad_reg;
+
+  // PTR_RESULT leaves with its own parity bit, which the DMA checks as it takes
+  // the store request.
+  assign ptr_result_par = ptr_par_reg[NUM_PTR-1];
 
 endmodule
