@@ -38,6 +38,7 @@ module ozp_exp_ctx #(
     output wire [`OZP_SADDR_W-1:0] st_src,
     output wire [  `OZP_LEN_W-1:0] st_words,
     output wire [ `OZP_AXI_AW-1:0] st_haddr,
+    output wire                    st_haddr_par,
     output wire [             9:0] st_bytes,
     output wire [    `OZP_RES_W:0] st_res,         // {valid, residue}
     input  wire                    st_taken,
@@ -211,6 +212,7 @@ module ozp_exp_ctx #(
       .job_desc      (job_desc),
       .check_status  (check_status),
       .ptr_result    (ptr_result),
+      .ptr_result_par(st_haddr_par),
       .run           (run),
       .modexp        (modexp),
       .multi         (multi),
