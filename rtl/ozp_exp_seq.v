@@ -33,6 +33,7 @@ module ozp_exp_seq (
     output wire [`OZP_SADDR_W-1:0] st_req_src,
     output wire [  `OZP_LEN_W-1:0] st_req_words,
     output wire [ `OZP_AXI_AW-1:0] st_req_haddr,
+    output wire                    st_req_haddr_par,
     output wire [             9:0] st_req_bytes,
     output wire [    `OZP_RES_W:0] st_req_res,
     input  wire                    st_rsp_valid,
@@ -98,7 +99,7 @@ module ozp_exp_seq (
   localparam SA = `OZP_SADDR_W;
   localparam POS_W = 12;
   localparam LD_W = `OZP_AXI_AW + 10 + SA + `OZP_LEN_W;
-  localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10 + `OZP_RES_W + 1;
+  localparam ST_W = SA + `OZP_LEN_W + `OZP_AXI_AW + 10 + `OZP_RES_W + 2;
   localparam ALU_W = `OZP_ALU_OP_W + `OZP_LEN_W + `OZP_ALU_ARG_W + 4 * SA;
 
   // PER-CONTEXT BUSES
@@ -155,6 +156,7 @@ module ozp_exp_seq (
       wire [            SA-1:0] st_src;
       wire [    `OZP_LEN_W-1:0] st_words;
       wire [   `OZP_AXI_AW-1:0] st_haddr;
+      wire                        st_haddr_par;
       wire [               9:0] st_bytes;
       wire [      `OZP_RES_W:0] st_res;
       wire [ `OZP_ALU_OP_W-1:0] alu_op;
@@ -166,7 +168,7 @@ module ozp_exp_seq (
       wire [            SA-1:0] alu_dst;
 
       assign ld_req_data[c*LD_W+:LD_W]    = {ld_haddr, ld_bytes, ld_dst, ld_words};
-      assign st_req_data[c*ST_W+:ST_W]    = {st_src, st_words, st_haddr, st_bytes, st_res};
+      assign st_req_data[c*ST_W+:ST_W]    = {st_src, st_words, st_haddr, st_bytes, st_res, st_haddr_par};
       assign alu_req_data[c*ALU_W+:ALU_W] = {alu_op, alu_len, alu_arg, alu_x, alu_y, alu_m, alu_dst};
 
       ozp_exp_ctx #(
@@ -198,6 +200,7 @@ module ozp_exp_seq (
           .st_src       (st_src),
           .st_words     (st_words),
           .st_haddr     (st_haddr),
+          .st_haddr_par (st_haddr_par),
           .st_bytes     (st_bytes),
           .st_res       (st_res),
           .st_taken     (st_taken[c]),
@@ -318,7 +321,7 @@ module ozp_exp_seq (
       .out_data (st_out)
   );
 
-  assign {st_req_src, st_req_words, st_req_haddr, st_req_bytes, st_req_res} = st_out;
+  assign {st_req_src, st_req_words, st_req_haddr, st_req_bytes, st_req_res, st_req_haddr_par} = st_out;
 
   // ALU CHANNEL
   ozp_exp_chan #(
