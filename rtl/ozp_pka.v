@@ -167,6 +167,7 @@ module ozp_pka #(
   wire [            SA-1:0] st_req_src;
   wire [    `OZP_LEN_W-1:0] st_req_words;
   wire [   `OZP_AXI_AW-1:0] st_req_haddr;
+  wire                      st_req_haddr_par;
   wire [               9:0] st_req_bytes;
   wire [      `OZP_RES_W:0] st_req_res;  // {valid, residue}
   wire                      st_rsp_valid;
@@ -418,6 +419,7 @@ module ozp_pka #(
       .st_req_src    (st_req_src),
       .st_req_words  (st_req_words),
       .st_req_haddr  (st_req_haddr),
+      .st_req_haddr_par(st_req_haddr_par),
       .st_req_bytes  (st_req_bytes),
       .st_req_res    (st_req_res),
       .st_rsp_valid  (st_rsp_valid),
@@ -544,6 +546,7 @@ module ozp_pka #(
       .st_req_src    (st_req_src),
       .st_req_words  (st_req_words),
       .st_req_haddr  (st_req_haddr),
+      .st_req_haddr_par(st_req_haddr_par),
       .st_req_bytes  (st_req_bytes),
       .st_req_res    (st_req_res),
       .st_rsp_valid  (st_rsp_valid),
