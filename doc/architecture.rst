@@ -1505,8 +1505,9 @@ the size and opcode fields and one for the job parameters decoded from them,
 each set from the values being written. They are checked in every cycle, and
 a mismatch while the job runs is a residue detection of the context. The
 retry reads the same copy, so the job ends with FAULT_RESIDUE and writes
-nothing. Between the context and the DMA the store request register carries
-no parity, so a flip of PTR_RESULT there is not detected.
+nothing. PTR_RESULT travels to the DMA with its parity bit (``st_req_haddr_par``),
+and the DMA checks it as it takes the request, so a flip in the sequencer's
+store request register is handled like a failed store command.
 
 The check and the first group load take the two cycles after the last store
 read, and the prime load of an unaligned result shares them. This adds one

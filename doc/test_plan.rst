@@ -332,9 +332,9 @@ Injection points
      - 128, 128, 4, 128, 60
      - ``fault_store_*``
    * - 78
-     - ``u_exp_seq.g_ctx[i].u_ctx.u_job.ptr_result_reg`` (held PTR_RESULT)
+     - ``u_exp_seq.g_ctx[i].u_ctx.u_job.ptr_result_reg`` (held PTR_RESULT), or the host address field of ``u_exp_seq.u_st_chan.out_data_reg``
      - 64
-     - ``fault_held_ptr_result``
+     - ``fault_held_ptr_result``, ``fault_store_req_haddr``
    * - 79
      - ``u_dma.u_rd.split_addr_reg`` (next beat address of a load), polled with the split's active flag and context
      - 60
@@ -465,6 +465,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_store_carry_late``, ``fault_store_beat_late``
      - one bit of the carry register or of the held W beat after the first result AW
      - FAULT_ECC without a retry, no wrong byte in memory, at least one result byte left unwritten
+   * - ``fault_store_req_haddr``
+     - bit 6 of the host address in the sequencer's store request of a MODEXP, checked against the parity bit that PTR_RESULT carries with it
+     - a double-bit detection before release, nothing written at either address in the first attempt, CNT_ECC_UNC 1, OK with RETRIED
    * - ``fault_held_ptr_result``
      - bit 6 of the target's held PTR_RESULT 1,500 cycles after the hand-off
      - a residue detection in each attempt, FAULT_RESIDUE with RETRIED, CNT_RESIDUE 2, nothing written at either address

@@ -92,7 +92,8 @@ module ozp_fault_inject #(
   //  77     u_dma.u_wr.aw_addr_reg                             60   next store beat address
   //         73 to 77 are polled as 40, with the W beat valid in bit 5.
   //  78     u_exp_seq.g_ctx[i].u_ctx.u_job.ptr_result_reg      64   held PTR_RESULT of context i,
-  //         from the mask's high word
+  //         from the mask's high word, or with bit 8 of the high word the host
+  //         address field of u_exp_seq.u_st_chan.out_data_reg; polled as 42
   //  79     u_dma.u_rd.split_addr_reg                          60   next beat address of a load,
   //         polled with the split active in bits 0 and 4 and its context in bits 8 to 9
   localparam NUM_POINT = 100;
@@ -304,7 +305,7 @@ module ozp_fault_inject #(
           value_lo[16+:8] = 8'(ozp_pka.u_dma.u_wr.fill_index_reg);
           value_lo[24+:8] = 8'(ozp_pka.u_dma.u_wr.rd_left_reg);
         end
-        STORE_REQ: begin
+        STORE_REQ, HELD_RESULT: begin
           value_lo[0] = ozp_pka.u_exp_seq.u_st_chan.out_valid_reg;
           value_lo[8+:8] = 8'(ozp_pka.u_exp_seq.u_st_chan.out_id_reg);
         end
@@ -566,7 +567,13 @@ module ozp_fault_inject #(
           force ozp_pka.u_dma.u_wr.aw_addr_reg = ozp_pka.u_dma.u_wr.aw_addr_reg ^ mask_lo[`OZP_AXI_AW-5:0];
           release ozp_pka.u_dma.u_wr.aw_addr_reg;
         end
-        if (point == HELD_RESULT) held_result_flip(int'(mask_hi), mask_lo);
+        if (point == HELD_RESULT && !mask_hi[8]) held_result_flip(int'(mask_hi), mask_lo);
+        if (point == HELD_RESULT && mask_hi[8]) begin
+          force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
+              ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg)'(mask_lo) <<
+               ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg) - `OZP_SADDR_W - `OZP_LEN_W - `OZP_AXI_AW));
+          release ozp_pka.u_exp_seq.u_st_chan.out_data_reg;
+        end
         if (point == SPLIT_ADDR) begin
           force ozp_pka.u_dma.u_rd.split_addr_reg =
               ozp_pka.u_dma.u_rd.split_addr_reg ^ mask_lo[`OZP_AXI_AW-5:0];

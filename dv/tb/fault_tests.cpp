@@ -2411,7 +2411,8 @@ unsigned test_release_meets(const Case& c) {
 // realignment and command registers at `when` as for 40, or with when=check
 // in the residue check step and with when=wbeat while a W beat is held.
 // Point 78 flips the target's held PTR_RESULT `delay` cycles after the
-// hand-off. With expect=fault the job completes with `status` (FAULT_RESIDUE
+// hand-off, or with channel=1 the host address of its store request while the
+// request waits in the sequencer's channel register. With expect=fault the job completes with `status` (FAULT_RESIDUE
 // unless named) and RETRIED, and writes nothing.
 //
 // One flip on the result's way out in the target's first attempt: the
@@ -2481,6 +2482,7 @@ unsigned test_release_flip(const Case& c) {
     if (point == 44) hit = ((value >> (8 * ctx)) & 31) == step_from && bench.cycle() >= handoff + delay;
     else if (point == 43) hit = ((value >> (8 * ctx)) & 7) == 1 && bench.cycle() >= handoff + delay;
     else if (point == 42) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
+    else if (point == 78 && c.get("channel", 0)) hit = (value & 1) && int((value >> 8) & 0xff) == ctx;
     else if (point == 78) hit = bench.cycle() >= handoff + delay;
     else if (int(dma_ctx) != ctx) hit = false;
     else if (when == "load")
@@ -2503,6 +2505,7 @@ unsigned test_release_flip(const Case& c) {
     if (!hit) return;
     low = point == 44 ? (step_from ^ step_to) : mask;
     high = point == 41 ? word : ((point >= 43 && point < 70) || point == 78) ? uint64_t(ctx) : 0;
+    if (point == 78 && c.get("channel", 0)) high = 0x100;
     if (point >= 70 && c.get("half", 0)) {
       high = mask;
       low = 0;
