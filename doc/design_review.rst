@@ -212,8 +212,8 @@ Review of detection and recovery
      - none yet (open, listed in the README)
    * - The descriptor held through the job has no protection. A flip of PTR_RESULT writes the result over another buffer with OK, and flips of X_BITS, WINDOW, TAG or INDEX give a wrong result or record. The retry uses the same held copy, and the ring entry may already be reused.
      - high
-     - The held descriptor keeps a parity bit per pointer, one for the size fields and one for the decoded job parameters, checked every cycle. A mismatch while the job runs is a residue detection, and the retry fails the same way, so the job ends FAULT_RESIDUE with nothing written. Parity replaces the proposed SECDED, because a retry that fails again already ends the job safely and a parity bit needs no decoder at each use. The DMA's store commands carry parity and an address sum, checked before the first AW and at every beat after it. TAG and INDEX are held by the ring manager and are not covered here.
-     - ``fault_held_ptr_result``, ``fault_store_offset``, ``fault_store_aw_addr``
+     - The held descriptor keeps a parity bit per pointer, one for the size fields and one for the decoded job parameters, checked every cycle. A mismatch while the job runs is a residue detection, and the retry fails the same way, so the job ends FAULT_RESIDUE with nothing written. Parity replaces the proposed SECDED, because a retry that fails again already ends the job safely and a parity bit needs no decoder at each use. PTR_RESULT goes to the DMA with its parity bit, which is checked as the store request is taken. The DMA's store commands carry parity and an address sum, checked before the first AW and at every beat after it. TAG and INDEX are held by the ring manager and are not covered here.
+     - ``fault_held_ptr_result``, ``fault_store_req_haddr``, ``fault_store_offset``, ``fault_store_aw_addr``
    * - A flip of a MODEXP's program step to the release step is granted, because ``rel_grant`` needs only the context not stopped, and the scrubbed TMP2 is released as 0 with OK. A flip of the squaring counter gives one squaring too many with every check passing.
      - high
      - The jump to release is caught by the release residue check, whose valid bit only the attempt's final write sets. The extra squaring is open (listed in the README).

@@ -682,7 +682,8 @@ Each context keeps the descriptor it runs with, with parity on every pointer,
 on the size and opcode fields and on the parameters decoded from them. A
 mismatch while the job runs is a residue detection. The retry runs with the
 same copy and fails again, so the job completes with FAULT_RESIDUE and
-RETRIED and writes no result.
+RETRIED and writes no result. PTR_RESULT reaches the DMA with its parity
+bit, and a mismatch there is handled as a failed store command check.
 
 A bus error on an operand read and a detection in the same attempt are
 resolved in favour of the detection. The retry then loads every operand again,
