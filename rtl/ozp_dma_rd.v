@@ -168,6 +168,8 @@ module ozp_dma_rd (
   reg  [            7:0] ar_len_reg;
   reg                    ar_desc_reg;
   reg  [         CW-1:0] ar_ctx_reg;
+  wire [`OZP_AXI_AW-1:0] ar_addr_new;
+  wire [            7:0] ar_len_new;
 
   assign ar_req       = {split_active_reg, desc_wait_reg};
   assign ar_load      = (!ar_valid_reg || m_axi_arready) && tag_in_ready && (ar_req != 2'd0);
@@ -266,8 +268,6 @@ module ozp_dma_rd (
   reg  [CW-1:0] ar_err_ctx_reg;
   wire ar_bad;
   wire desc_addr_bad;
-  wire [`OZP_AXI_AW-1:0] ar_addr_new;
-  wire [7:0] ar_len_new;
 
   assign ar_addr_new = ar_grant[0] ? desc_addr_reg : {split_addr_reg, 4'h0};
   assign ar_len_new = ar_grant[0] ? 8'd7 : {1'b0, burst_beats - 7'd1};

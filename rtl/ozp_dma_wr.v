@@ -153,6 +153,8 @@ module ozp_dma_wr (
   reg [         DW-1:0] cpl_data_reg;
   reg                   cpl_rsp_valid_reg;
   reg                   cpl_rsp_err_reg;
+  reg                   cpl_addr_par_reg;
+  reg                   cpl_bad_reg;  // the record's address or AW failed parity
 
   assign cpl_req_ready = rst_n && !cpl_busy_reg;
   assign cpl_busy      = cpl_busy_reg;
@@ -723,8 +725,6 @@ module ozp_dma_wr (
 
   // A completion whose address or AW fails its parity is written with zero
   // strobes and answered with an error, which halts its ring.
-  reg  cpl_addr_par_reg;
-  reg  cpl_bad_reg;
   wire cpl_addr_bad;
 
   assign cpl_addr_bad = cpl_wait_reg && (^cpl_addr_reg != cpl_addr_par_reg);
