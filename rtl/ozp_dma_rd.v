@@ -231,28 +231,41 @@ module ozp_dma_rd (
 
   // SPLIT CHECK
   // The next beat address plus the beats left stays equal to the load's end
-  // beat, which is held with its own parity. A flip of the address, the count
-  // or the end breaks the sum before the next AR is loaded from them.
+  // beat, which is held with its own parity. The end is formed in the cycle
+  // after the load is taken, from the split registers, to keep a wide adder
+  // off the request ports. In that cycle the registers are checked against
+  // parity bits taken from the request instead.
   reg  [BEAT_AW-1:0] split_end_reg;
   reg                split_end_par_reg;
+  reg                split_seal_reg;  // the end is formed in this cycle
+  reg                split_addr_par_reg;
+  reg                split_left_par_reg;
   reg                split_err_reg;
-  wire [BEAT_AW-1:0] split_end_new;
   wire [BEAT_AW-1:0] split_sum;
   wire               split_bad;
 
-  assign split_end_new = ld_req_haddr[`OZP_AXI_AW-1:4] + {{(BEAT_AW - 7) {1'b0}}, beats_new};
   assign split_sum = split_addr_reg + {{(BEAT_AW - 7) {1'b0}}, split_left_reg};
-  assign split_bad = (split_sum != split_end_reg) || (^{split_end_reg, split_ctx_reg} != split_end_par_reg);
+  assign split_bad = split_seal_reg ?
+      ((^split_addr_reg != split_addr_par_reg) || (^split_left_reg != split_left_par_reg)) :
+      ((split_sum != split_end_reg) || (^{split_end_reg, split_ctx_reg} != split_end_par_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      split_end_reg     <= {BEAT_AW{1'b0}};
-      split_end_par_reg <= 1'b0;
-      split_err_reg     <= 1'b0;
+      split_end_reg      <= {BEAT_AW{1'b0}};
+      split_end_par_reg  <= 1'b0;
+      split_seal_reg     <= 1'b0;
+      split_addr_par_reg <= 1'b0;
+      split_left_par_reg <= 1'b0;
+      split_err_reg      <= 1'b0;
     end else begin
+      split_seal_reg <= ld_fire && !bytes_zero;
       if (ld_fire) begin
-        split_end_reg     <= split_end_new;
-        split_end_par_reg <= ^{split_end_new, ld_req_ctx};
+        split_addr_par_reg <= ^ld_req_haddr[`OZP_AXI_AW-1:4];
+        split_left_par_reg <= ^beats_new;
+      end
+      if (split_seal_reg) begin
+        split_end_reg     <= split_sum;
+        split_end_par_reg <= ^{split_sum, split_ctx_reg};
       end
       split_err_reg <= split_active_reg && split_bad;
     end

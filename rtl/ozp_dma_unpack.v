@@ -231,6 +231,8 @@ module ozp_dma_unpack (
   end
 
   // The sums are cleared with the beat registers once the load has answered.
+  // The lane sums are taken in every cycle, so that beat_load only marks them
+  // valid and stays off their enables.
   always @(posedge clk) begin
     if (!rst_n || rsp_valid_reg || start) begin
       arrive_valid_reg <= 1'b0;
@@ -240,10 +242,8 @@ module ozp_dma_unpack (
       arrive_fold_reg  <= {RES_W{1'b0}};
     end else begin
       arrive_valid_reg <= beat_load;
-      if (beat_load) begin
-        arrive_low_reg  <= arrive_tail_reg[0] ? odd_sum : even_sum;
-        arrive_high_reg <= arrive_tail_reg[0] ? even_sum : odd_sum;
-      end
+      arrive_low_reg   <= arrive_tail_reg[0] ? odd_sum : even_sum;
+      arrive_high_reg  <= arrive_tail_reg[0] ? even_sum : odd_sum;
       if (arrive_valid_reg) begin
         arrive_acc_reg <= arrive_acc_reg + {{(ACC_W - 11) {1'b0}}, arrive_low_reg} +
             {{(ACC_W - 19) {1'b0}}, arrive_high_reg, 8'd0};

@@ -682,19 +682,28 @@ module ozp_dma_wr (
   // and the W beat count has a copy. Any failure poisons the store. Before
   // the release it then ends as a double-bit detection with nothing written,
   // and after it every later strobe is zero and the job ends FAULT_ECC.
+  // The end beat is formed in the first fill cycle, from the registers, to
+  // keep a wide adder off the request ports. In that cycle the address and
+  // the beat count are checked against the request's parity and the beat
+  // count's own copy instead.
   reg  [BEAT_AW-1:0] aw_end_reg;
+  reg                aw_end_par_reg;
+  reg                seal_reg;  // the end is formed in this cycle
+  reg                haddr_par_reg;
   reg                fixed_par_reg;
   reg  [        6:0] w_left_copy_reg;
   reg                haddr_bad_reg;  // the request's address failed its parity
-  wire [BEAT_AW-1:0] aw_end_new;
+  wire [BEAT_AW-1:0] aw_sum;
   wire               fixed_bad;
   wire               aw_sum_bad;
   wire               w_left_bad;
   wire               check_hit;
 
-  assign aw_end_new = st_req_haddr[`OZP_AXI_AW-1:4] + {{(BEAT_AW - 7) {1'b0}}, beats_new};
-  assign fixed_bad = (^{ctx_reg, head_reg, tail_reg, offset_reg, prime_reg, beats_reg, aw_end_reg} != fixed_par_reg);
-  assign aw_sum_bad = (aw_addr_reg + {{(BEAT_AW - 7) {1'b0}}, aw_left_reg}) != aw_end_reg;
+  assign aw_sum = aw_addr_reg + {{(BEAT_AW - 7) {1'b0}}, aw_left_reg};
+  assign fixed_bad = (^{ctx_reg, head_reg, tail_reg, offset_reg, prime_reg, beats_reg} != fixed_par_reg) ||
+      (^aw_end_reg != aw_end_par_reg);
+  assign aw_sum_bad = seal_reg ? ((^{aw_addr_reg, head_reg} != haddr_par_reg) || (aw_left_reg != beats_reg)) :
+      (aw_sum != aw_end_reg);
   assign w_left_bad = (w_left_reg != w_left_copy_reg) || (w_first_reg != (w_left_reg == beats_reg));
   assign check_hit = (state_reg != S_IDLE) && (haddr_bad_reg || fixed_bad || aw_sum_bad || w_left_bad ||
       realign_bad || (aw_bad && !aw_cpl_reg) || (w_bad && !w_cpl_reg));
@@ -702,15 +711,23 @@ module ozp_dma_wr (
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_end_reg       <= {BEAT_AW{1'b0}};
+      aw_end_par_reg   <= 1'b0;
+      seal_reg         <= 1'b0;
+      haddr_par_reg    <= 1'b0;
       fixed_par_reg    <= 1'b0;
       w_left_copy_reg  <= 7'd0;
       haddr_bad_reg    <= 1'b0;
       check_poison_reg <= 1'b0;
     end else begin
+      seal_reg <= st_fire;
+      if (seal_reg) begin
+        aw_end_reg     <= aw_sum;
+        aw_end_par_reg <= ^aw_sum;
+      end
       if (st_fire) begin
         haddr_bad_reg   <= (^st_req_haddr != st_req_haddr_par);
-        aw_end_reg      <= aw_end_new;
-        fixed_par_reg   <= ^{st_req_ctx, st_req_haddr[3:0], span_last[3:0], offset_new, beats_new, aw_end_new};
+        haddr_par_reg   <= st_req_haddr_par;
+        fixed_par_reg   <= ^{st_req_ctx, st_req_haddr[3:0], span_last[3:0], offset_new, beats_new};
         w_left_copy_reg <= beats_new;
       end else if (w_store) begin
         w_left_copy_reg <= w_left_copy_reg - 7'd1;
