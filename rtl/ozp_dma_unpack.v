@@ -224,15 +224,16 @@ module ozp_dma_unpack (
       arrive_tail_reg  <= load_tail;
       arrive_first_reg <= 1'b1;
       arrive_left_reg  <= load_beats;
-    end else if (beat_load) begin
+    end else if (arrive_valid_reg) begin
       arrive_first_reg <= 1'b0;
       arrive_left_reg  <= arrive_left_reg - 7'd1;
     end
   end
 
   // The sums are cleared with the beat registers once the load has answered.
-  // The lane sums are taken in every cycle, so that beat_load only marks them
-  // valid and stays off their enables.
+  // The lane sums are taken in every cycle and the masks move a cycle after
+  // each beat, so beat_load only sets the valid. Beats are at least two
+  // cycles apart, so the masks are ready for the next one.
   always @(posedge clk) begin
     if (!rst_n || rsp_valid_reg || start) begin
       arrive_valid_reg <= 1'b0;
@@ -264,12 +265,25 @@ module ozp_dma_unpack (
   // WRITE CHECKS
   // The addresses handed to the port are summed here and compared with the
   // sum of the addresses the store took. Both address counters must end
-  // where the load started them to end.
+  // where the load started them to end. The address is registered before it
+  // is summed, because wr_taken comes late from the port arbiter.
+  reg                 taken_reg;
+  reg  [      SA-1:0] taken_addr_reg;
   reg  [        20:0] addr_sum_reg;
   reg  [      SA-1:0] data_end_reg;
   reg  [      SA-1:0] zero_end_reg;
   wire                residue_match;
   wire                load_bad;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_reg      <= 1'b0;
+      taken_addr_reg <= {SA{1'b0}};
+    end else begin
+      taken_reg      <= wr_taken;
+      taken_addr_reg <= wr_addr;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -280,8 +294,8 @@ module ozp_dma_unpack (
       addr_sum_reg <= 21'd0;
       data_end_reg <= load_dst - {{(SA - 1) {1'b0}}, 1'b1};
       zero_end_reg <= load_dst + {{(SA - 8) {1'b0}}, load_data_words} + {{(SA - LW) {1'b0}}, zero_words};
-    end else if (wr_taken) begin
-      addr_sum_reg <= addr_sum_reg + {{(21 - SA) {1'b0}}, wr_addr};
+    end else if (taken_reg) begin
+      addr_sum_reg <= addr_sum_reg + {{(21 - SA) {1'b0}}, taken_addr_reg};
     end
   end
 

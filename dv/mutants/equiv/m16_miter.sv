@@ -179,6 +179,8 @@ module m16_miter (
       assert (u_gold.arrive_high_reg == u_gate.arrive_high_reg);
       assert (u_gold.arrive_acc_reg == u_gate.arrive_acc_reg);
       assert (u_gold.arrive_fold_reg == u_gate.arrive_fold_reg);
+      assert (u_gold.taken_reg == u_gate.taken_reg);
+      assert (u_gold.taken_addr_reg == u_gate.taken_addr_reg);
       assert (u_gold.addr_sum_reg == u_gate.addr_sum_reg);
       assert (u_gold.data_end_reg == u_gate.data_end_reg);
       assert (u_gold.zero_end_reg == u_gate.zero_end_reg);
