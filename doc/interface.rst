@@ -643,8 +643,8 @@ checked on its way out of the store:
   modular addition of a CRT job). A mismatch, or a release in an attempt that
   has not written its final result, is a residue detection.
 * Every staged word keeps its own SECDED code, which is decoded as the beats are
-  formed. A single-bit error is corrected and not counted. A double-bit error
-  is a double-bit detection.
+  formed. A single-bit error is corrected and counted in CNT_ECC_COR. A
+  double-bit error is a double-bit detection.
 
 * The group and carry registers after the staging decoders keep a parity bit
   per byte, the W beat keeps the byte parity it was formed with, and the
