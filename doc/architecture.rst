@@ -638,7 +638,8 @@ the DMA:
 No cycle was added. A read returns exactly ``OZP_STORE_LAT`` cycles after its
 handshake, and the DMA's skid register changes neither its request rate nor the
 order of its requests. A load's response still waits until its last store write
-has been accepted, including one held in the skid register.
+has been accepted, including one held in the skid register, and then three
+cycles for the load check.
 
 Region map
 ----------

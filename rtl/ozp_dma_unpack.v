@@ -408,8 +408,8 @@ module ozp_dma_unpack (
 
   // BEAT AND CHUNK DATA
   // Both are cleared in the cycle after a load ends so that no operand bytes
-  // remain. The clear follows the registered response rather than ld_done,
-  // which waits on the store port ready.
+  // remain. The clear follows the registered response, after the load check
+  // has read its sums.
   always @(posedge clk) begin
     if (!rst_n || rsp_valid_reg) begin
       beat_reg <= {DW{1'b0}};
