@@ -38,6 +38,7 @@ module ozp_exp_ctx #(
     output wire [`OZP_SADDR_W-1:0] st_src,
     output wire [  `OZP_LEN_W-1:0] st_words,
     output wire [ `OZP_AXI_AW-1:0] st_haddr,
+    output wire                    st_haddr_par,
     output wire [             9:0] st_bytes,
     output wire [    `OZP_RES_W:0] st_res,         // {valid, residue}
     input  wire                    st_taken,
@@ -89,7 +90,8 @@ module ozp_exp_ctx #(
     output wire       seq_drained,
     output wire       rel_req,
     input  wire       rel_grant,
-    output wire       det_verify
+    output wire       det_verify,
+    output wire       det_desc
 );
 
   localparam LW = `OZP_LEN_W;
@@ -211,6 +213,7 @@ module ozp_exp_ctx #(
       .job_desc      (job_desc),
       .check_status  (check_status),
       .ptr_result    (ptr_result),
+      .ptr_result_par(st_haddr_par),
       .run           (run),
       .modexp        (modexp),
       .multi         (multi),
@@ -249,7 +252,9 @@ module ozp_exp_ctx #(
       .chk_m         (chk_m),
       .chk_dst       (chk_dst),
       .check_last    (check_last),
-      .check_exponent(check_exponent)
+      .check_exponent(check_exponent),
+      .check_enable  (running & ~fm_stop),
+      .desc_bad      (det_desc)
   );
 
   assign ld_req = (state_reg == S_LOAD) & ld_enable & ~fm_stop;
