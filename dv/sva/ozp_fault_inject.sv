@@ -117,6 +117,12 @@ module ozp_fault_inject #(
     input longint high_macro
   );
 
+  import "DPI-C" function void ozp_phase_step(
+    input int ctx,
+    input int state,
+    input int step
+  );
+
   localparam EV_JOB = 0;
   localparam EV_DET = 1;
   localparam EV_DED = 2;
@@ -128,6 +134,32 @@ module ozp_fault_inject #(
   localparam EV_ALU_DET = 9;
   localparam EV_VERIFY = 10;
   localparam EV_EXPIRE = 11;
+
+  // JOB AND CRT PROGRAM STEPS
+  // Every change of a context's job state or CRT step is reported for the
+  // phase lines of the CRT target cases.
+  reg [9:0] phase_seen[NC];
+  wire [9:0] phase_now[NC];
+
+  assign phase_now[0] = {ozp_pka.u_exp_seq.g_ctx[0].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_crt.step_reg};
+  assign phase_now[1] = {ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[1].u_ctx.u_chains.u_crt.step_reg};
+  assign phase_now[2] = {ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[2].u_ctx.u_chains.u_crt.step_reg};
+  assign phase_now[3] = {ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[3].u_ctx.u_chains.u_crt.step_reg};
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NC; i++) begin
+      if (!rst_n) begin
+        phase_seen[i] <= 10'd0;
+      end else if (phase_now[i] != phase_seen[i]) begin
+        phase_seen[i] <= phase_now[i];
+        ozp_phase_step(i, int'(phase_now[i][9:5]), int'(phase_now[i][4:0]));
+      end
+    end
+  end
 
   // OBSERVED EVENTS
   // Sampled at the rising edge, so every value is the one of the ending cycle.

@@ -1778,6 +1778,71 @@ unsigned test_crt_verify(const Case& c) {
   return run_and_finish(bench);
 }
 
+// CRT PHASES
+// Job states and CRT program steps, as numbered in the sequencer
+enum : int {
+  JS_LOAD = 5,
+  JS_CHECK = 7,
+  JS_CRT = 20,
+  CS_EXP = 11,
+  CS_FIN_Q = 13,
+  CS_RDBL_N = 20,
+  CS_END = 24,
+};
+
+struct PhaseStep {
+  uint64_t cycle;
+  int ctx, state, step;
+};
+
+struct PhaseLog {
+  Bench* bench = nullptr;
+  std::vector<PhaseStep> steps;
+};
+
+PhaseLog phase_log;
+
+// First cycle in [from, to] at which a context enters the given state or step
+uint64_t phase_entry(uint64_t from, uint64_t to, int state, int step) {
+  for (const PhaseStep& entry : phase_log.steps) {
+    if (entry.cycle < from || entry.cycle > to) continue;
+    if (state >= 0 && entry.state != state) continue;
+    if (step >= 0 && (entry.state != JS_CRT || entry.step != step)) continue;
+    return entry.cycle;
+  }
+  return 0;
+}
+
+// One line per phase, from the descriptor fetch, with the cycles since the
+// phase before it
+void print_phases(const Job& job) {
+  const uint64_t from = job.fetch_cycle, to = job.cpl_aw_cycle;
+  const struct {
+    const char* name;
+    uint64_t cycle;
+  } phases[] = {
+      {"first load issued", phase_entry(from, to, JS_LOAD, -1)},
+      {"last load done", phase_entry(from, to, JS_CHECK, -1)},
+      {"checks done", phase_entry(from, to, JS_CRT, -1)},
+      {"Horner done", phase_entry(from, to, -1, CS_EXP)},
+      {"exponent chains done", phase_entry(from, to, -1, CS_FIN_Q)},
+      {"Garner done", phase_entry(from, to, -1, CS_RDBL_N)},
+      {"verification done", phase_entry(from, to, -1, CS_END)},
+      {"first result AW", job.result_started ? job.result_aw_cycle : 0},
+      {"completion AW", to},
+  };
+  uint64_t last = from;
+  for (const auto& phase : phases) {
+    if (!phase.cycle) {
+      printf("      %-22s not seen\n", phase.name);
+      continue;
+    }
+    printf("      %-22s %8llu  (+%llu)\n", phase.name, (unsigned long long)(phase.cycle - from),
+           (unsigned long long)(phase.cycle - last));
+    last = phase.cycle;
+  }
+}
+
 // RSA-2048 and RSA-4096 CRT targets with e = 65537, w = 5 and the 100-cycle
 // memory, counted from the descriptor's AR to the completion's AW. Only the
 // figure with R^2 supplied is held to the target.
@@ -1796,7 +1861,10 @@ unsigned test_crt_target(const Case& c) {
                                "RSA-" + std::to_string(bits) + " CRT, R2 supplied");
   int absent = bench.add_job(0, build_crt(bench, placer, crt_spec(key, base, 5, 0)),
                              "RSA-" + std::to_string(bits) + " CRT, R2 absent");
+  phase_log = PhaseLog();
+  phase_log.bench = &bench;
   bool ran = bench.run_jobs(allowance(bench));
+  phase_log.bench = nullptr;
   for (int id : {supplied, absent}) {
     const Job& job = bench.jobs()[id];
     if (!job.completed) {
@@ -1810,6 +1878,7 @@ unsigned test_crt_target(const Case& c) {
            "target %llu: %s\n",
            job.label.c_str(), (unsigned long long)span, job.record.cycles, status_name(job.record.status),
            (unsigned long long)target, met ? "met" : id == supplied ? "MISSED" : "missed, an expected miss");
+    print_phases(job);
     if (id == supplied && !met)
       bench.fail(job.label + ": target of " + std::to_string(target) + " cycles missed");
   }
@@ -2287,4 +2356,8 @@ void register_top_tests() {
   test_registry()["share"] = test_share;
   test_registry()["fold_mix"] = test_fold_mix;
   test_registry()["crt_rings"] = test_crt_rings;
+}
+
+extern "C" void ozp_phase_step(int ctx, int state, int step) {
+  if (phase_log.bench) phase_log.steps.push_back({phase_log.bench->cycle(), ctx, state, step});
 }
