@@ -107,6 +107,7 @@ module ozp_exp_prog #(
   localparam [2:0] K_PROD = 3'd4;  // one or two products from the store
   localparam [2:0] K_MULTI = 3'd5;  // two-base exponent chain, window v
   localparam [2:0] K_FOLDW = 3'd6;  // one plain product by the table entry of one window
+  localparam [2:0] K_VERIFY = 3'd7;  // K_MODEXP with T0 given and no conversion
 
   // STORE ADDRESSES
   wire [SW-1:0] a_mod = {CTX, mod_addr};
@@ -118,7 +119,8 @@ module ozp_exp_prog #(
   wire [SW-1:0] a_conv = {CTX, conv_addr};
   wire [SW-1:0] a_entry0 = {CTX, table_bank, {BW{1'b0}}};
   wire [SW-1:0] a_entry1 = {CTX, table_bank, 4'd0, len};
-  wire windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI) | (kind == K_FOLDW);
+  wire windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI) | (kind == K_FOLDW) |
+      (kind == K_VERIFY);
   wire multi = joint;
   wire [BW-1:0] len_1 = {4'd0, len};
   wire [BW-1:0] len_2 = {3'd0, len, 1'b0};
@@ -302,6 +304,14 @@ module ozp_exp_prog #(
           a_addr       = head_addr;
           needs_window = 1'b1;
         end
+
+        // the CRT verification keeps its last product in the Montgomery domain
+        if ((kind == K_VERIFY) && (square_left_reg == 3'd0) &&
+            (mult_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1})) begin
+          dst_en   = 1'b1;
+          dst_addr = a_conv;
+          last     = 1'b1;
+        end
       end
       CP_CONV: begin
         // from the B stage when X has a single window
@@ -442,6 +452,7 @@ module ozp_exp_prog #(
   always @(*) begin
     case (kind)
       K_MODEXP: after_rsq = CP_T1;
+      K_VERIFY: after_rsq = CP_T1;
       K_MODMUL: after_rsq = CP_MM1;
       K_HALF:   after_rsq = CP_T0H;
       K_PROD:   after_rsq = CP_P0;
@@ -489,7 +500,7 @@ module ozp_exp_prog #(
         end
         CP_MM1: phase_reg <= CP_MM2;
         CP_MM2: phase_reg <= CP_END;
-        CP_T1:  phase_reg <= CP_T0;
+        CP_T1:  phase_reg <= (kind == K_VERIFY) ? CP_T2 : CP_T0;
         CP_T0, CP_T0H: begin
           phase_reg <= (window != 3'd1) ? CP_T2 : after_table;
         end
@@ -513,7 +524,7 @@ module ozp_exp_prog #(
             square_left_reg <= window;
             mult_left_reg   <= mult_left_reg - 1'b1;
             if (mult_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1}) begin
-              phase_reg <= CP_CONV;
+              phase_reg <= (kind == K_VERIFY) ? CP_END : CP_CONV;
             end
           end
         end
