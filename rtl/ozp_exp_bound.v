@@ -47,7 +47,7 @@ module ozp_exp_bound #(
   localparam RECIP_SHIFT = 14;
   localparam [15:0] MODEXP_ALU_OPS = 16'd5;  // CHECK, CHECK or CMP, CMP, NPRIME, FINSUB
   localparam [15:0] MULTIEXP_ALU_OPS = 16'd7;  // two more CHECK or CMP
-  localparam [15:0] CRT_ALU_OPS = 16'd15;  // 18 less the three RADD counted with the chunks
+  localparam [15:0] CRT_ALU_OPS = 16'd16;  // 19 less the three RADD counted with the chunks
   localparam [BOUND_W-1:0] FIXED = 32'd4096;
 
   localparam STEP_IDLE = 4'd0;
@@ -156,8 +156,8 @@ module ozp_exp_bound #(
        r2n ? 16'd0 : 16'd129 + {9'd0, odd_n});
 
   assign chains = (run && fold) ? products_n_reg : !(run && crt) ? 16'd1 :
-      16'd5 + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
-      {15'd0, ~r2p} + {15'd0, ~r2q};
+      16'd6 + {9'd0, chunks_p_reg} + {9'd0, chunks_q_reg} + {9'd0, chunks_g_reg} +
+      {15'd0, ~r2p} + {15'd0, ~r2q} + {15'd0, ~r2n};
 
   assign io_words = !run ? 12'd0 :
       (crt ? {4'd0, len_p, 1'b0} + {5'd0, p_words} + {5'd0, len_q} +

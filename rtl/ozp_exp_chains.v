@@ -117,6 +117,10 @@ module ozp_exp_chains #(
   localparam [SW-1:0] A_Q = {CTX, 1'b1, `OZP_RG_MOD};
   localparam [SW-1:0] A_DQ = {CTX, 1'b1, `OZP_RG_EXP};
   localparam [SW-1:0] A_R2Q = {CTX, 1'b1, `OZP_RG_RSQ};
+  localparam [SW-1:0] A_N = {CTX, 1'b0, `OZP_RG_BASE};
+  localparam [SW-1:0] A_R2N = {CTX, 1'b1, `OZP_RG_TMP0};
+  localparam [AW-1:0] A_N_NP = {1'b0, 11'h421};
+  localparam [AW-1:0] A_N_SEED = {1'b1, 11'h000};
 
   wire [POS_W-1:0] top_index;
   wire [POS_W-1:0] top_pos;
@@ -201,6 +205,8 @@ module ozp_exp_chains #(
   wire [`OZP_BITS_W-1:0] crt_q_x_bits;
   wire [POS_W-1:0] crt_q_top_index;
   wire [POS_W-1:0] crt_q_top_pos;
+  wire crt_q_n;
+  wire crt_q_b_one;
 
   // WATCHDOG BOUND
   ozp_exp_bound #(
@@ -327,7 +333,9 @@ module ozp_exp_chains #(
       .q_prod_mid   (crt_q_mid),
       .q_x_bits     (crt_q_x_bits),
       .q_top_index  (crt_q_top_index),
-      .q_top_pos    (crt_q_top_pos)
+      .q_top_pos    (crt_q_top_pos),
+      .q_n_domain   (crt_q_n),
+      .q_b_one      (crt_q_b_one)
   );
 
   // CHAIN ENGINES
@@ -470,16 +478,16 @@ module ozp_exp_chains #(
       .kind         (crt_q_kind),
       .r2n          (1'b1),
       .window       (window),
-      .len          (q_len),
-      .squares      (squares_q),
+      .len          (crt_q_n ? len : q_len),
+      .squares      (crt_q_n ? squares_n : squares_q),
       .x_bits       (crt_q_x_bits),
       .y_bits       (crt_q_x_bits),
       .top_index    (crt_q_top_index),
       .top_pos      (crt_q_top_pos),
-      .mod_addr     (A_Q[AW-1:0]),
-      .np_addr      ({1'b1, `OZP_RG_NPRIME}),
-      .seed_addr    ({1'b1, `OZP_RG_TMP0}),
-      .rsq_addr     (A_R2Q[AW-1:0]),
+      .mod_addr     (crt_q_n ? A_N[AW-1:0] : A_Q[AW-1:0]),
+      .np_addr      (crt_q_n ? A_N_NP : {1'b1, `OZP_RG_NPRIME}),
+      .seed_addr    (crt_q_n ? A_N_SEED : {1'b1, `OZP_RG_TMP0}),
+      .rsq_addr     (crt_q_n ? A_R2N[AW-1:0] : A_R2Q[AW-1:0]),
       .base_addr    ({1'b1, `OZP_RG_BASE}),
       .base_b_addr  ({1'b1, `OZP_RG_BASE}),
       .conv_addr    ({1'b1, 11'h440}),
@@ -491,7 +499,7 @@ module ozp_exp_chains #(
       .prod_b0      (crt_q_b0),
       .prod_d0      (crt_q_d0),
       .prod_a1      (crt_q_a1),
-      .prod_b1      (A_R2Q[AW-1:0]),
+      .prod_b1      (crt_q_n ? A_R2N[AW-1:0] : A_R2Q[AW-1:0]),
       .prod_d1      ({1'b1, 11'h280}),
       .prod_two     (crt_q_two),
       .prod_mid     (crt_q_mid),
@@ -499,7 +507,7 @@ module ozp_exp_chains #(
       .prod_d_mid   ({1'b1, 11'h200}),
       .prod_plain   (1'b0),
       .prod_a_one   (1'b0),
-      .prod_b_one   (1'b0),
+      .prod_b_one   (crt_q_b_one),
       .joint        (1'b0),
       .slot_req     (slot_req[1]),
       .slot_grant   (slot_grant[1]),

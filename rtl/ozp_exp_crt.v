@@ -90,17 +90,19 @@ module ozp_exp_crt #(
     output wire                   q_prod_mid,
     output wire [`OZP_BITS_W-1:0] q_x_bits,
     output wire [      POS_W-1:0] q_top_index,
-    output wire [      POS_W-1:0] q_top_pos
+    output wire [      POS_W-1:0] q_top_pos,
+    output wire                   q_n_domain,  // second engine on N for the verification set-up
+    output wire                   q_b_one
 );
 
   localparam BW = `OZP_BANK_AW;
   localparam AW = `OZP_BANK_AW + 1;
 
   // CHAIN KINDS
-  localparam [2:0] K_MODEXP = 3'd0;
   localparam [2:0] K_HALF = 3'd2;
   localparam [2:0] K_RSQ = 3'd3;
   localparam [2:0] K_PROD = 3'd4;
+  localparam [2:0] K_VERIFY = 3'd7;
 
   // PROGRAM STEPS
   localparam C_IDLE = 5'd0;
@@ -128,6 +130,15 @@ module ozp_exp_crt #(
   localparam C_CMP = 5'd23;
   localparam C_END = 5'd24;
   localparam C_HADD_Q = 5'd25;
+  localparam C_FIN_C = 5'd26;
+
+  // VERIFICATION SET-UP STEPS
+  localparam V_IDLE = 3'd0;
+  localparam V_RSQ = 3'd1;
+  localparam V_RSQ_WAIT = 3'd2;
+  localparam V_PROD = 3'd3;
+  localparam V_PROD_WAIT = 3'd4;
+  localparam V_DONE = 3'd5;
 
   // STEP PHASES
   localparam PH_ISSUE = 1'b0;
@@ -161,6 +172,9 @@ module ozp_exp_crt #(
   localparam [AW-1:0] HQ_VAL = {1'b1, 11'h100};
   localparam [AW-1:0] V_RAW = {1'b1, 11'h180};
   localparam [AW-1:0] V_VAL = {1'b1, 11'h200};
+  localparam [AW-1:0] V_T0 = {1'b0, 11'h000};
+  localparam [AW-1:0] CR_RAW = {1'b1, 11'h280};
+  localparam [AW-1:0] CR_VAL = {1'b1, 11'h300};
 
   reg [4:0] step_reg;
   reg phase_reg;
@@ -180,6 +194,7 @@ module ozp_exp_crt #(
   reg np_q_wait_reg;
   reg np_n_wait_reg;
   reg fin_p_wait_reg;
+  reg fin_c_wait_reg;
   reg side_busy_reg;
   reg [4:0] side_step_reg;
   reg [4:0] side_step;
@@ -191,7 +206,16 @@ module ozp_exp_crt #(
   wire np_q_ready;
   wire np_n_ready;
   wire fin_p_ready;
+  wire fin_c_ready;
   wire needs_np_q;
+
+  // T0 = R mod N and c R mod N on the second engine while Garner runs
+  reg [2:0] setup_reg;
+  wire garner_start;
+  wire setup_start;
+  wire setup_go;
+  wire setup_ready;
+  wire main_idle;
   wire unused_flags = ^{alu_rsp_flags[`OZP_AF_W-1:`OZP_AF_EQ+1], alu_rsp_flags[`OZP_AF_EQ-1:0]};
 
   // chain shape, registered one cycle ahead of the engine's go
@@ -226,7 +250,7 @@ module ozp_exp_crt #(
   reg [         AW-1:0] prod_d_mid_next;
   reg                   prod_plain_next;
   reg [    SHAPE_W-1:0] shape_reg;
-  localparam Q_SHAPE_W = 3 + 4 * AW + 2;
+  localparam Q_SHAPE_W = 3 + 4 * AW + 4;
   reg  [           2:0] q_kind_next;
   reg  [        AW-1:0] q_prod_a0_next;
   reg  [        AW-1:0] q_prod_b0_next;
@@ -234,6 +258,8 @@ module ozp_exp_crt #(
   reg  [        AW-1:0] q_prod_a1_next;
   reg                   q_prod_two_next;
   reg                   q_prod_mid_next;
+  reg                   q_n_domain_next;
+  reg                   q_b_one_next;
   reg  [ Q_SHAPE_W-1:0] q_shape_reg;
   wire                  horner_chain;
   wire                  p_goes;
@@ -286,26 +312,42 @@ module ozp_exp_crt #(
   assign np_q_ready = ~np_q_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_Q));
   assign np_n_ready = ~np_n_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_N));
   assign fin_p_ready = ~fin_p_wait_reg & ~(side_busy_reg & (side_step_reg == C_FIN_P));
+  assign fin_c_ready = ~fin_c_wait_reg & ~(side_busy_reg & (side_step_reg == C_FIN_C));
   assign hold = (phase_reg == PH_ISSUE) & ~skip & ((needs_np_q & ~np_q_ready) |
-      ((step_reg == C_VERIFY) & ~np_n_ready) | ((step_reg == C_SUB) & ~fin_p_ready));
+      ((step_reg == C_VERIFY) & (~np_n_ready | ~setup_ready)) |
+      ((step_reg == C_SUB) & ~fin_p_ready) | ((step_reg == C_CMP) & ~fin_c_ready));
   assign side_room = ((chain_step & ~skip) | hold) & ~side_busy_reg;
-  assign side_req = (np_q_wait_reg | np_n_wait_reg | fin_p_wait_reg) & side_room & ~stop;
+  assign side_req = (np_q_wait_reg | np_n_wait_reg | fin_p_wait_reg | fin_c_wait_reg) &
+      side_room & ~stop;
 
   always @(*) begin
     if (np_q_wait_reg) begin
       side_step = C_NP_Q;
     end else if (np_n_wait_reg) begin
       side_step = C_NP_N;
-    end else begin
+    end else if (fin_p_wait_reg) begin
       side_step = C_FIN_P;
+    end else begin
+      side_step = C_FIN_C;
     end
     alu_sel = side_req ? side_step : step_reg;
   end
 
+  // VERIFICATION SET-UP
+  // It starts when both exponent chains have ended and the second engine is
+  // free, with R^2 of N at hand, and needs n' of N from the side operations.
+  // Its FINSUB runs under the verification chain, because only CMP reads it.
+  assign garner_start = (step_reg == C_RDBL_N) & (skip | ((phase_reg == PH_WAIT) & alu_rsp));
+  assign setup_start = r2n ? (step_reg == C_FIN_Q) : garner_start;
+  assign setup_go = (((setup_reg == V_RSQ) & ~r2n) | (setup_reg == V_PROD)) & np_n_ready & ~stop;
+  assign setup_ready = (setup_reg == V_DONE);
+  assign main_idle = ~eng_busy[0] & ~go_reg[0] &
+      ((setup_reg != V_IDLE) | (~eng_busy[1] & ~go_reg[1]));
+
   assign main_alu_req = alu_step & (phase_reg == PH_ISSUE) & ~hold & ~side_busy_reg & ~stop;
   assign alu_req = main_alu_req | side_req;
-  assign go_next = {(step_reg == C_EXP) | (horner_chain & run_q_reg), chain_step & p_goes} &
-      {2{(phase_reg == PH_ISSUE) & ~stop & ~skip & ~hold}};
+  assign go_next = ({(step_reg == C_EXP) | (horner_chain & run_q_reg), chain_step & p_goes} &
+      {2{(phase_reg == PH_ISSUE) & ~stop & ~skip & ~hold}}) | {setup_go, 1'b0};
   assign eng_go = go_reg & {2{~stop}};
   assign done = done_reg;
   assign verified = equal_reg;
@@ -370,6 +412,12 @@ module ozp_exp_crt #(
         alu_x   = H_RAW;
         alu_dst = MQR_VAL;
       end
+      C_FIN_C: begin
+        alu_len = len_n;
+        alu_x   = CR_RAW;
+        alu_m   = N_MOD;
+        alu_dst = CR_VAL;
+      end
       C_SUB: begin
         alu_op  = `OZP_ALU_MODSUB;
         alu_x   = MPR_VAL;
@@ -398,10 +446,11 @@ module ozp_exp_crt #(
         alu_dst = V_VAL;
       end
       C_CMP: begin
+        // With one window of e the chain converts and is compared with c.
         alu_op  = `OZP_ALU_CMP;
         alu_len = len_n;
         alu_x   = V_VAL;
-        alu_m   = C_VAL;
+        alu_m   = (top_index_e == {POS_W{1'b0}}) ? C_VAL : CR_VAL;
       end
       default: begin
         alu_op = `OZP_ALU_NPRIME;
@@ -489,8 +538,8 @@ module ozp_exp_crt #(
         prod_plain_next = 1'b1;
       end
       C_VERIFY: begin
-        kind_next         = K_MODEXP;
-        r2n_chain_next    = r2n;
+        kind_next         = K_VERIFY;
+        r2n_chain_next    = 1'b1;
         chain_window_next = 3'd2;
         len_next          = len_n;
         squares_next      = squares_n;
@@ -521,7 +570,20 @@ module ozp_exp_crt #(
     q_prod_a1_next  = {C_VAL[AW-1], C_VAL[BW-1:0] + offset_q_reg - {4'd0, len_q}};
     q_prod_two_next = (chunks_q != 7'd1);
     q_prod_mid_next = (chunks_q != 7'd1);
-    if (step_reg == C_HSTEP) begin
+    q_n_domain_next = 1'b0;
+    q_b_one_next    = 1'b0;
+    if (setup_reg != V_IDLE) begin
+      // R^2 squarings, then M(R^2, 1) into T0 and M(c, R^2) into c R
+      q_kind_next     = ((setup_reg == V_RSQ) | (setup_reg == V_RSQ_WAIT)) ? K_RSQ : K_PROD;
+      q_prod_a0_next  = N_RSQ;
+      q_prod_b0_next  = N_RSQ;
+      q_prod_d0_next  = V_T0;
+      q_prod_a1_next  = C_VAL;
+      q_prod_two_next = 1'b1;
+      q_prod_mid_next = 1'b0;
+      q_n_domain_next = 1'b1;
+      q_b_one_next    = 1'b1;
+    end else if (step_reg == C_HSTEP) begin
       q_prod_a0_next  = {1'b1, `OZP_RG_RSQ};
       q_prod_b0_next  = {1'b1, W_ACC};
       q_prod_d0_next  = {1'b1, W_X};
@@ -531,7 +593,8 @@ module ozp_exp_crt #(
     end
   end
 
-  assign {q_kind, q_prod_a0, q_prod_b0, q_prod_d0, q_prod_a1, q_prod_two, q_prod_mid} = q_shape_reg;
+  assign {q_kind, q_prod_a0, q_prod_b0, q_prod_d0, q_prod_a1, q_prod_two, q_prod_mid, q_n_domain,
+          q_b_one} = q_shape_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -544,7 +607,9 @@ module ozp_exp_crt #(
         q_prod_d0_next,
         q_prod_a1_next,
         q_prod_two_next,
-        q_prod_mid_next
+        q_prod_mid_next,
+        q_n_domain_next,
+        q_b_one_next
       };
     end
   end
@@ -602,12 +667,14 @@ module ozp_exp_crt #(
       np_q_wait_reg  <= 1'b0;
       np_n_wait_reg  <= 1'b0;
       fin_p_wait_reg <= 1'b0;
+      fin_c_wait_reg <= 1'b0;
       side_busy_reg  <= 1'b0;
       side_step_reg  <= C_NP_Q;
     end else if (stop) begin
       np_q_wait_reg  <= 1'b0;
       np_n_wait_reg  <= 1'b0;
       fin_p_wait_reg <= 1'b0;
+      fin_c_wait_reg <= 1'b0;
       side_busy_reg  <= 1'b0;
     end else begin
       if ((step_reg == C_IDLE) && go) begin
@@ -619,7 +686,8 @@ module ozp_exp_crt #(
         case (side_step)
           C_NP_Q:  np_q_wait_reg <= 1'b0;
           C_NP_N:  np_n_wait_reg <= 1'b0;
-          default: fin_p_wait_reg <= 1'b0;
+          C_FIN_P: fin_p_wait_reg <= 1'b0;
+          default: fin_c_wait_reg <= 1'b0;
         endcase
       end else if (side_busy_reg && alu_rsp) begin
         side_busy_reg <= 1'b0;
@@ -630,6 +698,49 @@ module ozp_exp_crt #(
           (go_reg == 2'b00) && !side_busy_reg) begin
         fin_p_wait_reg <= 1'b1;
       end
+      if ((setup_reg == V_PROD_WAIT) && !eng_busy[1] && !go_reg[1]) begin
+        fin_c_wait_reg <= 1'b1;
+      end
+    end
+  end
+
+  // VERIFICATION SET-UP STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_reg <= V_IDLE;
+    end else if (stop || ((step_reg == C_IDLE) && go)) begin
+      setup_reg <= V_IDLE;
+    end else begin
+      case (setup_reg)
+        V_IDLE: begin
+          if (setup_start) begin
+            setup_reg <= r2n ? V_PROD : V_RSQ;
+          end
+        end
+        V_RSQ: begin
+          if (setup_go) begin
+            setup_reg <= V_RSQ_WAIT;
+          end
+        end
+        V_RSQ_WAIT: begin
+          if (!eng_busy[1] && !go_reg[1]) begin
+            setup_reg <= V_PROD;
+          end
+        end
+        V_PROD: begin
+          if (setup_go) begin
+            setup_reg <= V_PROD_WAIT;
+          end
+        end
+        V_PROD_WAIT: begin
+          if (!eng_busy[1] && !go_reg[1]) begin
+            setup_reg <= V_DONE;
+          end
+        end
+        default: begin
+          setup_reg <= setup_reg;
+        end
+      endcase
     end
   end
 
@@ -685,8 +796,7 @@ module ozp_exp_crt #(
         if ((main_alu_req && alu_taken) || (chain_step && !hold)) begin
           phase_reg <= PH_WAIT;
         end
-      end else if ((alu_step && alu_rsp) ||
-                   (chain_step && (eng_busy == 2'b00) && (go_reg == 2'b00) && !side_busy_reg)) begin
+      end else if ((alu_step && alu_rsp) || (chain_step && main_idle && !side_busy_reg)) begin
         phase_reg <= PH_ISSUE;
         step_reg  <= step_reg + 1'b1;
         case (step_reg)
@@ -695,6 +805,12 @@ module ozp_exp_crt #(
           end
           C_EXP: begin
             step_reg <= C_FIN_Q;
+          end
+          C_FIN_Q: begin
+            step_reg <= C_RDBL_N;
+          end
+          C_ADD_M: begin
+            step_reg <= C_VERIFY;
           end
           C_RFIN: begin
             half_reg <= 1'b1;
@@ -766,14 +882,8 @@ module ozp_exp_crt #(
               step_reg <= C_EXP;
             end
           end
-          C_FIN_Q: begin
-            garner_reg <= 1'b1;
-            offset_reg <= {BW{1'b0}};
-            left_reg   <= 7'd1;
-            run_p_reg  <= 1'b1;
-            run_q_reg  <= 1'b0;
-            add_q_reg  <= 1'b0;
-            step_reg   <= C_HINIT;
+          C_RDBL_N: begin
+            step_reg <= C_HINIT;
           end
           C_CMP: begin
             equal_reg <= alu_rsp_flags[`OZP_AF_EQ];
@@ -782,6 +892,17 @@ module ozp_exp_crt #(
             step_reg <= step_reg + 1'b1;
           end
         endcase
+      end
+
+      // Garner's Horner steps start after RDBL of N, run or skipped
+      if (garner_start) begin
+        garner_reg <= 1'b1;
+        offset_reg <= {BW{1'b0}};
+        left_reg   <= 7'd1;
+        run_p_reg  <= 1'b1;
+        run_q_reg  <= 1'b0;
+        add_q_reg  <= 1'b0;
+        step_reg   <= C_HINIT;
       end
 
       // after the R^2 steps of q, both Horner reductions start from chunk 0

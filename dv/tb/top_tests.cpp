@@ -1786,7 +1786,7 @@ enum : int {
   JS_CRT = 20,
   CS_EXP = 11,
   CS_FIN_Q = 13,
-  CS_RDBL_N = 20,
+  CS_VERIFY = 21,
   CS_END = 24,
 };
 
@@ -1826,7 +1826,7 @@ void print_phases(const Job& job) {
       {"checks done", phase_entry(from, to, JS_CRT, -1)},
       {"Horner done", phase_entry(from, to, -1, CS_EXP)},
       {"exponent chains done", phase_entry(from, to, -1, CS_FIN_Q)},
-      {"Garner done", phase_entry(from, to, -1, CS_RDBL_N)},
+      {"Garner done", phase_entry(from, to, -1, CS_VERIFY)},
       {"verification done", phase_entry(from, to, -1, CS_END)},
       {"first result AW", job.result_started ? job.result_aw_cycle : 0},
       {"completion AW", to},
