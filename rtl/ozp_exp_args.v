@@ -280,41 +280,41 @@ module ozp_exp_args #(
       chk_dst    = A_FOLD_CK;
       check_last = 1'b1;
     end else if (crt) begin
-      // N, p and q, then dp, dq and e, then c < N
+      // in load order: p, q, dp, dq, N, c < N, e
       check_last = (alu_index == 3'd6);
       case (alu_index)
         3'd0: begin
-          chk_len = words;
-          chk_x   = A_N;
-        end
-        3'd1: begin
           chk_len = p_len - 1'b1;
           chk_x   = A_P;
         end
-        3'd2: begin
+        3'd1: begin
           chk_len = q_len - 1'b1;
           chk_x   = A_Q;
         end
-        3'd3: begin
+        3'd2: begin
           chk_len        = p_len - 1'b1;
           chk_x          = A_DP;
           check_exponent = 1'b1;
         end
-        3'd4: begin
+        3'd3: begin
           chk_len        = q_len - 1'b1;
           chk_x          = A_DQ;
           check_exponent = 1'b1;
         end
+        3'd4: begin
+          chk_len = words;
+          chk_x   = A_N;
+        end
         3'd5: begin
+          chk_op = `OZP_ALU_CMP;
+          chk_x  = A_C;
+          chk_m  = A_N;
+        end
+        default: begin
           chk_len        = e_words;
           chk_arg        = {2'd0, e_len};
           chk_x          = A_E;
           check_exponent = 1'b1;
-        end
-        default: begin
-          chk_op = `OZP_ALU_CMP;
-          chk_x  = A_C;
-          chk_m  = A_N;
         end
       endcase
     end else if (multi) begin

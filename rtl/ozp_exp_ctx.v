@@ -144,6 +144,21 @@ module ozp_exp_ctx #(
   reg wd_early_reg;  // load started, watchdog not yet armed
   reg bound_ready_reg;
 
+  // argument checks beside the loads
+  reg [3:0] ld_answered_reg;  // loads of this attempt that have answered
+  reg checks_done_reg;
+  reg recheck_reg;  // second pass of the list after a failure
+  reg [4:0] first_fail_reg;
+  reg check_det_reg;
+  reg [3:0] check_need;
+  reg [4:0] check_fail;
+  wire [4:0] failed;  // size, even, zero exponent, base, fold form
+  wire check_state;
+  wire check_ready;
+  wire attempt_start;
+  wire eval_again;
+  wire eval_differs;
+
   // job parameters
   wire run;
   wire modexp;
@@ -336,7 +351,7 @@ module ozp_exp_ctx #(
 
   // ALU REQUESTS
   assign program_phase = (state_reg == S_CRT) | (state_reg == S_FOLD);
-  assign alu_state = (state_reg == S_CHECK) | (state_reg == S_RDBL) | (state_reg == S_FINSUB);
+  assign alu_state = (check_state & check_ready) | (state_reg == S_RDBL) | (state_reg == S_FINSUB);
   assign alu_req = ((alu_state & ~alu_sent_reg) | ((state_reg == S_CRT) & crt_alu_req) |
       ((state_reg == S_FOLD) & fold_alu_req)) & ~fm_stop;
 
@@ -348,7 +363,7 @@ module ozp_exp_ctx #(
   assign st_bytes = {words, 3'd0};
   assign st_res = st_res_reg;
   assign rel_req = (state_reg == S_RELEASE) & ~fm_stop;
-  assign det_verify = verify_fail_reg;
+  assign det_verify = verify_fail_reg | check_det_reg;
 
   // every argument check passed
   assign eval_ok = ~n_size_bad_reg & ~n_even_reg & ~x_zero_reg & ~base_bad_reg & ~fold_bad_reg;
@@ -385,15 +400,9 @@ module ozp_exp_ctx #(
   // JOB STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= S_IDLE;
-      status_reg     <= `OZP_ST_OK;
-      ld_index_reg   <= 4'd0;
-      alu_index_reg  <= 3'd0;
-      n_size_bad_reg <= 1'b0;
-      n_even_reg     <= 1'b0;
-      x_zero_reg     <= 1'b0;
-      base_bad_reg   <= 1'b0;
-      fold_bad_reg   <= 1'b0;
+      state_reg    <= S_IDLE;
+      status_reg   <= `OZP_ST_OK;
+      ld_index_reg <= 4'd0;
     end else begin
       case (state_reg)
         S_IDLE: begin
@@ -439,45 +448,28 @@ module ozp_exp_ctx #(
           end
         end
         S_LOAD_WAIT: begin
+          // a check already sent is answered before the job ends
           if ((ld_count_reg == 4'd0) && !ld_taken && !wd_early_reg) begin
-            alu_index_reg  <= 3'd0;
-            n_size_bad_reg <= 1'b0;
-            n_even_reg     <= 1'b0;
-            x_zero_reg     <= 1'b0;
-            base_bad_reg   <= 1'b0;
-            fold_bad_reg   <= 1'b0;
-            if (ld_err_reg) begin
+            if (!ld_err_reg) begin
+              state_reg <= S_CHECK;
+            end else if (!alu_sent_reg) begin
               status_reg <= `OZP_ST_BUS_ERROR;
               state_reg  <= S_DONE;
-            end else begin
-              state_reg <= S_CHECK;
             end
           end
         end
         S_CHECK: begin
-          if (alu_rsp) begin
-            alu_index_reg <= alu_index_reg + 1'b1;
-            if (alu_op == `OZP_ALU_CHECK) begin
-              if (check_exponent) begin
-                x_zero_reg <= x_zero_reg | alu_rsp_flags[`OZP_AF_ZERO];
-              end else begin
-                n_size_bad_reg <= n_size_bad_reg | ~alu_rsp_flags[`OZP_AF_TOPNZ] |
-                    alu_rsp_flags[`OZP_AF_SMALL];
-                n_even_reg <= n_even_reg | ~alu_rsp_flags[`OZP_AF_ODD];
-              end
-            end else if (alu_op == `OZP_ALU_CMP) begin
-              base_bad_reg <= base_bad_reg | ~alu_rsp_flags[`OZP_AF_LT];
-            end else if (alu_op == `OZP_ALU_FPREP) begin
-              fold_bad_reg <= ~alu_rsp_flags[`OZP_AF_FOLDOK];
-            end
-            if (check_last) begin
-              state_reg <= S_EVAL;
-            end
+          if (checks_done_reg) begin
+            state_reg <= S_EVAL;
           end
         end
         S_EVAL: begin
           // every check has run; the first failure in order gives the status
-          if (n_size_bad_reg) begin
+          if (eval_again) begin
+            state_reg <= S_CHECK;
+          end else if (eval_differs) begin
+            state_reg <= S_HOLD;
+          end else if (n_size_bad_reg) begin
             status_reg <= `OZP_ST_BAD_SIZE;
             state_reg  <= S_DONE;
           end else if (n_even_reg) begin
@@ -578,6 +570,118 @@ module ozp_exp_ctx #(
       if (fm_stop && (state_reg != S_IDLE) && (state_reg != S_DONE) &&
           (state_reg != S_STOP) && (state_reg != S_DRAINED)) begin
         state_reg <= S_STOP;
+      end
+    end
+  end
+
+  // ARGUMENT CHECKS
+  // Loads answer in the order they were issued, so a check may go as soon as
+  // the number of answered loads covers the operands it reads.
+  //
+  // A job that fails a check runs the whole list once more and compares the
+  // two sets of failures. A difference is a detection, so one upset answer or
+  // held flag cannot end a valid job with an argument status. Passing jobs
+  // run the list once.
+  assign attempt_start = (state_reg == S_PREP) | ((state_reg == S_WDOG) & wd_taken);
+  assign check_state = (state_reg == S_LOAD) | (state_reg == S_LOAD_WAIT) | (state_reg == S_CHECK);
+  assign check_ready = (ld_answered_reg >= check_need) & ~wd_early_reg & ~checks_done_reg &
+      ~ld_err_reg;
+  assign failed = {fold_bad_reg, base_bad_reg, x_zero_reg, n_even_reg, n_size_bad_reg};
+  assign eval_again = (state_reg == S_EVAL) & (failed != 5'd0) & ~recheck_reg;
+  assign eval_differs = (state_reg == S_EVAL) & recheck_reg & (failed != first_fail_reg);
+
+  // loads answered before check i can go
+  always @(*) begin
+    check_need = 4'd1;
+    if (crt) begin
+      case (alu_index_reg)
+        3'd0: check_need = 4'd1;
+        3'd1: check_need = 4'd2;
+        3'd2: check_need = 4'd3;
+        3'd3: check_need = 4'd4;
+        3'd4: check_need = 4'd6;
+        3'd5: check_need = 4'd7;
+        default: check_need = 4'd8;
+      endcase
+    end else if (multi) begin
+      case (alu_index_reg)
+        3'd1: check_need = 4'd4;
+        3'd2: check_need = 4'd5;
+        3'd3: check_need = 4'd2;
+        3'd4: check_need = 4'd3;
+        default: check_need = 4'd1;
+      endcase
+    end else begin
+      case (alu_index_reg)
+        3'd1: check_need = 4'd3;
+        3'd2: check_need = 4'd2;
+        default: check_need = 4'd1;
+      endcase
+    end
+  end
+
+  // failure bits of an answer: size, even, zero exponent, base, fold form
+  always @(*) begin
+    check_fail = 5'd0;
+    if (alu_op == `OZP_ALU_CHECK) begin
+      if (check_exponent) begin
+        check_fail[2] = alu_rsp_flags[`OZP_AF_ZERO];
+      end else begin
+        check_fail[0] = ~alu_rsp_flags[`OZP_AF_TOPNZ] | alu_rsp_flags[`OZP_AF_SMALL];
+        check_fail[1] = ~alu_rsp_flags[`OZP_AF_ODD];
+      end
+    end else if (alu_op == `OZP_ALU_CMP) begin
+      check_fail[3] = ~alu_rsp_flags[`OZP_AF_LT];
+    end else if (alu_op == `OZP_ALU_FPREP) begin
+      check_fail[4] = ~alu_rsp_flags[`OZP_AF_FOLDOK];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_answered_reg <= 4'd0;
+      alu_index_reg   <= 3'd0;
+      checks_done_reg <= 1'b0;
+      recheck_reg     <= 1'b0;
+      first_fail_reg  <= 5'd0;
+      check_det_reg   <= 1'b0;
+      n_size_bad_reg  <= 1'b0;
+      n_even_reg      <= 1'b0;
+      x_zero_reg      <= 1'b0;
+      base_bad_reg    <= 1'b0;
+      fold_bad_reg    <= 1'b0;
+    end else begin
+      check_det_reg <= eval_differs & ~fm_stop;
+      if (attempt_start || eval_again) begin
+        alu_index_reg   <= 3'd0;
+        checks_done_reg <= 1'b0;
+        recheck_reg     <= eval_again;
+        n_size_bad_reg  <= 1'b0;
+        n_even_reg      <= 1'b0;
+        x_zero_reg      <= 1'b0;
+        base_bad_reg    <= 1'b0;
+        fold_bad_reg    <= 1'b0;
+      end else if (alu_rsp && check_state && !fm_stop) begin
+        n_size_bad_reg <= n_size_bad_reg | check_fail[0];
+        n_even_reg     <= n_even_reg | check_fail[1];
+        x_zero_reg     <= x_zero_reg | check_fail[2];
+        base_bad_reg   <= base_bad_reg | check_fail[3];
+        fold_bad_reg   <= fold_bad_reg | check_fail[4];
+        alu_index_reg  <= alu_index_reg + 1'b1;
+        if (check_last) begin
+          checks_done_reg <= 1'b1;
+        end
+      end
+
+      if (eval_again) begin
+        first_fail_reg <= failed;
+      end
+
+      // a retry from the stored operands has every load answered
+      if (attempt_start) begin
+        ld_answered_reg <= ((state_reg == S_WDOG) && loaded_reg) ? 4'd15 : 4'd0;
+      end else if (ld_rsp && (ld_answered_reg != 4'd15)) begin
+        ld_answered_reg <= ld_answered_reg + 1'b1;
       end
     end
   end
