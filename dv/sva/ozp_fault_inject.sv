@@ -76,7 +76,10 @@ module ozp_fault_inject #(
   //         the mask's high word, polled with context i's state in bits 8i to 8i + 2
   //  44     u_exp_seq.g_ctx[i].u_ctx.state_reg                 5    program step of context i,
   //         from the mask's high word, polled with context i's step in bits 8i to 8i + 4
-  localparam NUM_POINT = 45;
+  //  45     u_aux_alu answer flags: mask bit 0 flips carry1_reg (CMP LT), bit 1
+  //         flag_odd_reg (CHECK ODD), bit 2 flag_zero_reg (CHECK ZERO). Polled with
+  //         alu_rsp_valid in bit 0, op_reg in bits 8 to 15 and alu_rsp_ctx in bits 16 to 23.
+  localparam NUM_POINT = 100;
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -86,6 +89,7 @@ module ozp_fault_inject #(
   localparam STORE_REQ = 42;
   localparam JOB_STATE = 43;
   localparam PROGRAM_STEP = 44;
+  localparam ALU_FLAGS = 45;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -322,6 +326,11 @@ module ozp_fault_inject #(
           value_lo[16+:5] = ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg;
           value_lo[24+:5] = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg;
         end
+        ALU_FLAGS: begin
+          value_lo[0] = ozp_pka.alu_rsp_valid;
+          value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
+          value_lo[16+:8] = 8'(ozp_pka.alu_rsp_ctx);
+        end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.sa_valid_reg;
           value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
@@ -521,6 +530,18 @@ module ozp_fault_inject #(
         if (point == STAGE_WORD) stage_flip(int'(mask_hi), mask_lo);
         if (point == JOB_STATE) job_flip(int'(mask_hi), mask_lo[2:0]);
         if (point == PROGRAM_STEP) step_flip(int'(mask_hi), mask_lo[4:0]);
+        if (point == ALU_FLAGS && mask_lo[0]) begin
+          force ozp_pka.u_aux_alu.carry1_reg = ~ozp_pka.u_aux_alu.carry1_reg;
+          release ozp_pka.u_aux_alu.carry1_reg;
+        end
+        if (point == ALU_FLAGS && mask_lo[1]) begin
+          force ozp_pka.u_aux_alu.flag_odd_reg = ~ozp_pka.u_aux_alu.flag_odd_reg;
+          release ozp_pka.u_aux_alu.flag_odd_reg;
+        end
+        if (point == ALU_FLAGS && mask_lo[2]) begin
+          force ozp_pka.u_aux_alu.flag_zero_reg = ~ozp_pka.u_aux_alu.flag_zero_reg;
+          release ozp_pka.u_aux_alu.flag_zero_reg;
+        end
         if (point == STORE_REQ) begin
           force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
               ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg)'(mask_lo[`OZP_SADDR_W-1:0]) <<

@@ -62,6 +62,7 @@ enum Point : int {
   P_WRAP_READ_POINTER = 27,
   P_RESULT_BUFFER = 28,
   P_ALU_SUM = 30,
+  P_ALU_FLAGS = 45,
 };
 
 enum EventKind : int {
@@ -2508,6 +2509,51 @@ unsigned test_release_flip(const Case& c) {
   return finish_aimed(c, bench, id, before, counter_name, ran);
 }
 
+// A CHECK OR CMP ANSWER UPSET
+
+// One flip of an argument check's answer flag (op=1 for CMP, 0 for CHECK) in
+// a valid job. The check fails, its rerun passes, and the disagreement is a
+// detection: one VERIFY count, a retry from the stored operands and OK with
+// RETRIED. An argument status here would end a valid job.
+unsigned test_check_flip(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  FlipJobs jobs = setup_flip_case(c, bench);
+  const int id = jobs.target;
+  const unsigned op = unsigned(c.get("op", 1));
+  const unsigned nth = unsigned(c.get("nth", 1));
+  const uint64_t mask = uint64_t(c.get("mask", 1));
+  expect_retried_ok(bench, id);
+  for (int other : jobs.others) bench.jobs()[other].flags_either = true;
+
+  int ctx = -1;
+  unsigned answers = 0;
+  bool flipped = false;
+  hub.on_event = [&](const Event& e) {
+    if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag) ctx = e.arg0;
+  };
+  hub.arm = [&](unsigned, unsigned) { return ctx < 0 || flipped ? -1 : int(P_ALU_FLAGS); };
+  hub.poll = [&](int, uint64_t value, uint64_t, uint64_t& low, uint64_t&) {
+    const bool valid = value & 1;
+    const unsigned answer_op = unsigned((value >> 8) & 0xff), answer_ctx = unsigned((value >> 16) & 0xff);
+    if (!valid || answer_op != op || int(answer_ctx) != ctx) return;
+    if (++answers != nth) return;
+    low = mask;
+    flipped = true;
+    printf("    flip of the ALU answer flags (mask %s) of context %d at cycle %llu, answer %u of op %u\n",
+           hex(mask).c_str(), ctx, (unsigned long long)bench.cycle(), answers, op);
+  };
+
+  Counters before = read_counters(bench);
+  bool ran = run_target(bench, id) && run_all(bench);
+  report_job(bench.jobs()[id]);
+  if (!flipped) {
+    bench.fail("the flip was never made");
+    return finish(bench, false);
+  }
+  return finish_aimed(c, bench, id, before, "verify", ran);
+}
+
 }  // namespace
 
 void register_fault_tests() {
@@ -2525,4 +2571,5 @@ void register_fault_tests() {
   test_registry()["fault_load_meets"] = test_load_meets;
   test_registry()["fault_release_meets"] = test_release_meets;
   test_registry()["fault_release_flip"] = test_release_flip;
+  test_registry()["fault_check_flip"] = test_check_flip;
 }
