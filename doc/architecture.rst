@@ -707,10 +707,10 @@ overwritten, so a retry can start again from the store.
      - Horner X, later the verification result
    * - 0x280
      - Horner Y = M(chunk, R²)
-     - Horner Y
+     - Horner Y, later c·R mod N before the final subtraction
    * - 0x300
      - Horner accumulator
-     - Horner accumulator
+     - Horner accumulator, later c·R mod N
    * - 0x380
      - R·2^t mod p for the R² chain, later qinv·m_p mod p reduced
      - R·2^t mod q for the R² chain
@@ -1199,7 +1199,8 @@ MODEXP
 1. Load N (L words), A (L words), X (ceil(n_X / 64) words) and, with R2N, R²
    (L words).
 2. Checks: CHECK N (len s), CHECK X (len ceil(n_X / 64), arg n_X mod 64),
-   CMP A < N (len L), NPRIME.
+   CMP A < N (len L), NPRIME, each as soon as the loads it reads have
+   answered.
 3. Without R2N: RDBL into TMP0 with arg 128 + t, where t is the odd part of L
    and L = t·2^v. The chain then starts with m = 6 + v squarings,
    M(TMP0, TMP0) first and the last written to RSQ. Each squaring doubles the
@@ -1251,13 +1252,18 @@ CRT
 The job runs as a fixed list of chains and ALU operations. The Horner
 reductions of the two halves run at the same time, and so do the two
 exponentiations, with the p chains on the context's first chain engine and the
-q chains on its second, each on its own slot. Everything else runs one step at
-a time, except for three ALU operations whose results only a later step reads.
-NPRIME of q and NPRIME of N run beside the first chains that do not need them,
-and FINSUB of m_p·R mod p runs beside the first Garner chain. A step that reads
-one of them waits in its issue phase until it is back, and the operation may
-then run in that wait. Each of these operations starts at a fixed point of the
-schedule, so the job's cycle count still depends on the sizes alone.
+q chains on its second, each on its own slot. The verification set-up (T0 and
+c·R mod N, which do not depend on the signature) runs on the second engine
+while Garner runs on the first. Everything else runs one step at a time, except
+for four ALU operations whose results only a later step reads. NPRIME of q and
+NPRIME of N run beside the first chains that do not need them, FINSUB of
+m_p·R mod p beside the first Garner chain and FINSUB of c·R mod N beside the
+verification chain. A step that reads one of them waits in its issue phase
+until it is back, and the operation may then run in that wait. Each of these
+operations starts at a fixed point of the schedule, so the job's cycle count
+still depends on the sizes alone. The set-up needs the second array slot, so
+with every slot taken by other contexts it runs when Garner frees its own, and
+the job gains nothing from it.
 
 For a half h (p or q) let s_h be its word count, L_h = s_h + 1,
 W_h = ceil(64 s_h / w) and K_h = ceil(s / L_h), the number of L_h-word chunks
@@ -1267,9 +1273,10 @@ W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
 1. Load p, q and qinv (L_p or L_q words), dp and dq (s_p and s_q words), N
    and c (L_N words), e (ceil(E_BITS / 64) words) and each R² whose flag is
    set.
-2. Checks, all of them every time: CHECK N, p and q (len s, s_p, s_q), CHECK
-   dp and dq (len s_p, s_q), CHECK e (arg E_BITS mod 64), CMP c < N (len L_N).
-   Then NPRIME of p. NPRIME of q and of N follow beside the chains.
+2. Checks, all of them every time and in load order, each as soon as its
+   operands have answered: CHECK p and q (len s_p, s_q), CHECK dp and dq (len
+   s_p, s_q), CHECK N (len s), CMP c < N (len L_N), CHECK e (arg E_BITS mod
+   64). Then NPRIME of p. NPRIME of q and of N follow beside the chains.
 3. For p and then for q, with the half's R² flag clear: RDBL into 0x380 with
    arg 128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB
    into RSQ. R² mod h must be below h for the Horner products.
@@ -1286,24 +1293,36 @@ W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
    bank, except that T1 is already in the table, so the table starts with
    T0 = M(R², 1). The p chain ends with M(qinv, acc) into 0x440, which gives
    qinv·m_p mod p. The q chain ends with M(1, acc) into 0x440, which gives m_q.
-6. Garner: FINSUB of m_q. Horner steps of m_q over p give m_q·R mod p, and
+6. Garner: FINSUB of m_q, then without R2N the RDBL of N into bank 1 0x000.
+   Horner steps of m_q over p give m_q·R mod p, and
    M(qinv, m_q·R mod p) gives qinv·m_q mod p. With K_g = 1 that product goes on
    the Horner chain, otherwise it is a chain of its own. FINSUB of it and of
    qinv·m_p mod p (beside the first Garner chain), then MODSUB, give
    h = qinv·(m_p − m_q) mod p below p. A plain product h·q on a chain of length
    L_b, and MODADD m_q + h·q mod N, give m. MODADD is exact because h·q < N and
    m < N.
-7. Verification: without R2N, RDBL of N and the R² squarings lead the chain.
-   Then steps 4 to 6 of MODEXP with w = 2, base m and exponent e, all in the N
-   domain, the table in bank 0. FINSUB, and CMP with c. EQ releases m. A
-   mismatch raises ``det_verify`` and nothing is released.
+
+   The verification set-up starts on the second engine with FINSUB of m_q
+   (with R2N) or after the RDBL (without). Without R2N a chain of m_N
+   squarings writes R² mod N to bank 1 0x680. Then one chain gives
+   T0 = M(R², 1) into entry 0 of the verification table (bank 0) and
+   M(c, R²) into bank 1 0x280, whose FINSUB into 0x300 runs beside the
+   verification chain.
+7. Verification, after MODADD and the set-up: steps 4 and 5 of MODEXP with
+   w = 2, base m and exponent e, all in the N domain, the table in bank 0,
+   except that T0 is already in the table and the last multiply writes
+   m^e·R mod N (below 2N) to bank 1 0x180 in place of the conversion. FINSUB,
+   and CMP with c·R mod N. With one window of e (E_BITS up to 2) the chain
+   keeps its conversion and CMP takes c. EQ releases m. A mismatch raises
+   ``det_verify`` and nothing is released.
 
 Per half, the products are P_h = (2 K_h − 1) + 2^w − 1 + (W_h − 1)(w + 1) + 1,
 plus m_h with that R² flag clear. Garner adds 2 K_g on p and one plain product
-of length L_b. Verification is P_v = 4 + 3(W_e − 1) + 1, plus m_N without R2N.
-The chains are at most C = K_p + K_q + K_g + 5 (fewer, because the halves share
-rounds and the first chain covers two chunks), plus one per R² of p or q that
-is computed. The watchdog bound counts A_n = 18 + (K_p − 1) + (K_q − 1) +
+of length L_b. Verification and its set-up are P_v = 4 + 3(W_e − 1) + 1, plus
+m_N without R2N (T0 and c·R in the set-up, no conversion in the chain).
+The chains are at most C = K_p + K_q + K_g + 6 (fewer, because the halves share
+rounds and the first chain covers two chunks), plus one per R² of p, q or N
+that is computed. The watchdog bound counts A_n = 19 + (K_p − 1) + (K_q − 1) +
 (K_g − 1) ALU operations other than RDBL, one more than the schedule runs, plus
 one FINSUB per R² of p or q that is computed, and takes C as given here.
 

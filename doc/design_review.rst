@@ -224,5 +224,33 @@ Review of detection and recovery
      - ``fault_drain_count``, ``fault_two_checks``, ``fault_wrap_pointer_slots``; no case puts two sources in one cycle
    * - One flip of a CHECK or CMP flag (LT of CMP A < N, for example) fails a valid job with BASE_RANGE, EVEN_MODULUS, ZERO_EXPONENT or BAD_SIZE. An argument status is not a detection, so there is no retry.
      - medium
-     - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
-     - none yet (open, listed in the README)
+     - A job whose checks find a failure runs every check once more, and a second run that does not fail the same checks is a verification detection (CNT_VERIFY, retried). Passing jobs run the checks once and keep their time. A flip toward a pass is not covered (see the CRT schedule review).
+     - ``fault_check_flip_crt``, ``fault_check_flip_modexp``
+
+Review of the CRT schedule
+==========================
+
+The argument checks were moved beside the loads, the verification's T0 and
+c·R mod N beside Garner, and a failing check now runs again. The review of
+that plan found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A valid MODEXP passes CMP A < N, and ``base_bad_reg`` flips while the context waits for its last check. The status is BASE_RANGE with no detection, because only failing ALU answers were to be rerun.
+     - medium
+     - The rerun is decided at the status step, from the held failure bits. A job with any failure runs the whole check list again and compares the two sets of failures, so an upset answer and an upset held bit are both caught.
+     - ``fault_check_flip_crt``, ``fault_check_flip_modexp`` (answer flags). No case flips a held bit.
+   * - MODEXP with A = N + 5, and the LT flag of CMP A < N flips to 1. Only failing checks are rerun, so the job passes, computes A^X mod N with every product check passing, and completes OK where BASE_RANGE is due.
+     - medium
+     - None in the sequencer. The fix is a duplicated flag computation in the ALU compared at its answer, which is outside this change. Listed in the README.
+     - none yet
+   * - Four rings of RSA-2048 CRT jobs. A job reaches Garner while the other slot runs another context's chain, so the verification set-up gets a slot only when Garner frees its own and adds a chain start before the verification.
+     - low
+     - None needed for correctness. The saving holds only with a free slot, which the architecture note states. The busy-share figure is measured again.
+     - ``crt_rings_2048_same``

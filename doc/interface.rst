@@ -177,7 +177,7 @@ Global registers
      - CNT_VERIFY
      - RO
      - 0
-     - CRT verification mismatches, one per failed attempt
+     - CRT verification mismatches and argument checks that disagree with their rerun, one per failed attempt
    * - 0x044
      - CNT_WDOG
      - RO
@@ -509,10 +509,19 @@ below its modulus).
 Argument checks
 ---------------
 
-The checks run in the order below and the first that fails gives the status.
-Checks 1 and 2 use the descriptor alone, before any operand is read. Checks 3 to
-8 run on the loaded operands, all of them every time, so they take the same time
-whatever the values.
+The checks are listed below in the order of their status, and the first that
+fails gives the status. Checks 1 and 2 use the descriptor alone, before any
+operand is read. Checks 4 to 8 run on the loaded operands, all of them every
+time. Each starts as soon as the loads of the operands it reads have answered,
+so they overlap the later loads, and the status is given after every load has
+answered and every check has run.
+
+A job in which any of checks 4 to 8 fails runs all of them once more. If the
+second run fails the same checks, the status is given. If it does not, the
+attempt fails with a verification detection (CNT_VERIFY) and is retried, so a
+single upset cannot end a valid job with an argument status. A passing job runs
+the checks once, so its time depends only on its sizes, and a failing job's
+time depends on its sizes and on the checks being run twice.
 
 .. list-table::
    :header-rows: 1
@@ -602,7 +611,7 @@ Status codes
      - Range check failed in both attempts
    * - 10
      - FAULT_VERIFY
-     - CRT verification failed in both attempts
+     - CRT verification, or the rerun of a failed argument check, failed in both attempts
    * - 11
      - FAULT_ECC
      - Uncorrectable store or staging error in both attempts, or an uncorrectable staged word after release
@@ -621,7 +630,8 @@ Detection and recovery
 ----------------------
 
 An attempt of a job fails on a residue or row-count mismatch, a range
-violation, a CRT verification mismatch, a double-bit error in the operand store
+violation, a CRT verification mismatch, an argument check whose rerun
+disagrees, a double-bit error in the operand store
 or the result staging buffer, or a watchdog expiry. The first failed attempt is
 restarted once, and the completion then carries RETRIED. The restart uses the
 operands in the store only when every load of the attempt had answered before

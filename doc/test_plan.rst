@@ -427,6 +427,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_seq_pc``
      - the sequencer's program step of a MODEXP moved from its chain step straight to the release step
      - the release residue check refuses the unwritten result: CNT_RESIDUE 1, OK with RETRIED and the model's result
+   * - ``fault_check_flip_crt``, ``fault_check_flip_modexp``
+     - the LT flag of the first CMP answer of a valid RSA-512 CRT job (c < N), or the ODD flag of the first CHECK answer of a valid MODEXP (N), inverted for one cycle at the ALU's answer
+     - the rerun of the checks disagrees: CNT_VERIFY 1, no argument status, OK with RETRIED and the model's result, CNT_RETRY 1
    * - ``fault_alu_once``
      - bit 5 of the ALU's first adder result in the first word of the FOLD of a two-word FOLD MODMUL. The word's input residue is already taken, and the word is the copy of X that the fold runs on
      - one ALU detection with the range flag clear and no array detection, CNT_RESIDUE 1 and no other detection count, OK with RETRIED and the model's result, CNT_RETRY 1
