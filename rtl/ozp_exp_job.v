@@ -49,7 +49,7 @@ module ozp_exp_job #(
     output wire                    ld_last,
 
     // CHECK LIST
-    input  wire [               2:0] alu_index,
+    input  wire [               3:0] alu_index,
     output wire [ `OZP_ALU_OP_W-1:0] chk_op,
     output wire [    `OZP_LEN_W-1:0] chk_len,
     output wire [`OZP_ALU_ARG_W-1:0] chk_arg,
