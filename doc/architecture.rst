@@ -1255,10 +1255,9 @@ exponentiations, with the p chains on the context's first chain engine and the
 q chains on its second, each on its own slot. The verification set-up (T0 and
 c·R mod N, which do not depend on the signature) runs on the second engine
 while Garner runs on the first. Everything else runs one step at a time, except
-for four ALU operations whose results only a later step reads. NPRIME of q and
-NPRIME of N run beside the first chains that do not need them, FINSUB of
-m_p·R mod p beside the first Garner chain and FINSUB of c·R mod N beside the
-verification chain. A step that reads one of them waits in its issue phase
+for three ALU operations whose results only a later step reads. NPRIME of N
+runs beside the first chains, FINSUB of m_p·R mod p beside the first Garner
+chain and FINSUB of c·R mod N beside the verification chain. A step that reads one of them waits in its issue phase
 until it is back, and the operation may then run in that wait. Each of these
 operations starts at a fixed point of the schedule, so the job's cycle count
 still depends on the sizes alone. The set-up needs the second array slot, so
@@ -1274,9 +1273,9 @@ W_e = ceil(E_BITS / 2) and L_b = max(L_p, L_q).
    and c (L_N words), e (ceil(E_BITS / 64) words) and each R² whose flag is
    set.
 2. Checks, all of them every time and in load order, each as soon as its
-   operands have answered: CHECK p and q (len s_p, s_q), CHECK dp and dq (len
-   s_p, s_q), CHECK N (len s), CMP c < N (len L_N), CHECK e (arg E_BITS mod
-   64). Then NPRIME of p. NPRIME of q and of N follow beside the chains.
+   operands have answered: CHECK p and q (len s_p, s_q), NPRIME of p and of
+   q, CHECK dp and dq (len s_p, s_q), CHECK N (len s), CMP c < N (len L_N),
+   CHECK e (arg E_BITS mod 64). NPRIME of N follows beside the chains.
 3. For p and then for q, with the half's R² flag clear: RDBL into 0x380 with
    arg 128 + t_h, a chain of m_h = 6 + v_h squarings into 0x3c0, and FINSUB
    into RSQ. R² mod h must be below h for the Horner products.

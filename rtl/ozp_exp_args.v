@@ -63,7 +63,7 @@ module ozp_exp_args #(
     output reg                     ld_last,
 
     // CHECK LIST
-    input  wire [               2:0] alu_index,
+    input  wire [               3:0] alu_index,
     output reg  [ `OZP_ALU_OP_W-1:0] chk_op,
     output reg  [    `OZP_LEN_W-1:0] chk_len,
     output reg  [`OZP_ALU_ARG_W-1:0] chk_arg,
@@ -99,12 +99,13 @@ module ozp_exp_args #(
   localparam [SW-1:0] A_C = {CTX, 1'b0, `OZP_RG_TMP0};
   localparam [SW-1:0] A_R2N = {CTX, 1'b1, `OZP_RG_TMP0};
   localparam [SW-1:0] A_QINV = {CTX, 1'b0, `OZP_RG_TMP2};
+  localparam [SW-1:0] A_Q_NPRIME = {CTX, 1'b1, `OZP_RG_NPRIME};
 
   reg  size_bad;
   reg  opcode_bad;
   wire check_last_plain;  // index of FPREP, after the checks and NPRIME
 
-  assign check_last_plain = (alu_index == (multi ? 3'd6 : 3'd4));
+  assign check_last_plain = (alu_index == (multi ? 4'd6 : 4'd4));
 
   // DESCRIPTOR CHECKS 1 AND 2
   always @(*) begin
@@ -280,32 +281,46 @@ module ozp_exp_args #(
       chk_dst    = A_FOLD_CK;
       check_last = 1'b1;
     end else if (crt) begin
-      // in load order: p, q, dp, dq, N, c < N, e
-      check_last = (alu_index == 3'd6);
+      // in load order: p, q and their n', dp, dq, N, c < N, e
+      check_last = (alu_index == 4'd8);
       case (alu_index)
-        3'd0: begin
+        4'd0: begin
           chk_len = p_len - 1'b1;
           chk_x   = A_P;
         end
-        3'd1: begin
+        4'd1: begin
           chk_len = q_len - 1'b1;
           chk_x   = A_Q;
         end
-        3'd2: begin
+        4'd2: begin
+          chk_op  = `OZP_ALU_NPRIME;
+          chk_len = p_len;
+          chk_x   = A_P;
+          chk_m   = A_P;
+          chk_dst = A_NPRIME;
+        end
+        4'd3: begin
+          chk_op  = `OZP_ALU_NPRIME;
+          chk_len = q_len;
+          chk_x   = A_Q;
+          chk_m   = A_Q;
+          chk_dst = A_Q_NPRIME;
+        end
+        4'd4: begin
           chk_len        = p_len - 1'b1;
           chk_x          = A_DP;
           check_exponent = 1'b1;
         end
-        3'd3: begin
+        4'd5: begin
           chk_len        = q_len - 1'b1;
           chk_x          = A_DQ;
           check_exponent = 1'b1;
         end
-        3'd4: begin
+        4'd6: begin
           chk_len = words;
           chk_x   = A_N;
         end
-        3'd5: begin
+        4'd7: begin
           chk_op = `OZP_ALU_CMP;
           chk_x  = A_C;
           chk_m  = A_N;
@@ -319,28 +334,28 @@ module ozp_exp_args #(
       endcase
     end else if (multi) begin
       // N, X, Y, A < N, B < N, n'
-      check_last = (alu_index == 3'd5) & ~fold;
+      check_last = (alu_index == 4'd5) & ~fold;
       case (alu_index)
-        3'd0: begin
+        4'd0: begin
           chk_len = words;
         end
-        3'd1: begin
+        4'd1: begin
           chk_len        = x_words;
           chk_arg        = {2'd0, x_exp_bits};
           chk_x          = A_EXP;
           check_exponent = 1'b1;
         end
-        3'd2: begin
+        4'd2: begin
           chk_len        = y_words;
           chk_arg        = {2'd0, y_len};
           chk_x          = A_EXP_Y;
           check_exponent = 1'b1;
         end
-        3'd3: begin
+        4'd3: begin
           chk_op = `OZP_ALU_CMP;
           chk_x  = A_BASE_A;
         end
-        3'd4: begin
+        4'd4: begin
           chk_op = `OZP_ALU_CMP;
           chk_x  = A_BASE_B;
         end
@@ -350,12 +365,12 @@ module ozp_exp_args #(
         end
       endcase
     end else begin
-      check_last = (alu_index == 3'd3) & ~fold;
+      check_last = (alu_index == 4'd3) & ~fold;
       case (alu_index)
-        3'd0: begin
+        4'd0: begin
           chk_len = words;
         end
-        3'd1: begin
+        4'd1: begin
           if (modexp) begin
             chk_len        = x_words;
             chk_arg        = {2'd0, x_exp_bits};
@@ -366,7 +381,7 @@ module ozp_exp_args #(
             chk_x  = A_BASE_B;
           end
         end
-        3'd2: begin
+        4'd2: begin
           chk_op = `OZP_ALU_CMP;
           chk_x  = A_BASE_A;
         end

@@ -106,8 +106,6 @@ module ozp_exp_crt #(
 
   // PROGRAM STEPS
   localparam C_IDLE = 5'd0;
-  localparam C_NP_P = 5'd1;
-  localparam C_NP_Q = 5'd2;
   localparam C_NP_N = 5'd3;
   localparam C_RDBL = 5'd4;
   localparam C_RSQ = 5'd5;
@@ -190,8 +188,7 @@ module ozp_exp_crt #(
   reg equal_reg;
   reg done_reg;
 
-  // ALU operations run under the chains: n' of q and of N, FINSUB of m_p R
-  reg np_q_wait_reg;
+  // ALU operations run under the chains: n' of N, FINSUB of m_p R and of c R
   reg np_n_wait_reg;
   reg fin_p_wait_reg;
   reg fin_c_wait_reg;
@@ -203,11 +200,9 @@ module ozp_exp_crt #(
   wire side_room;
   wire hold;
   wire main_alu_req;
-  wire np_q_ready;
   wire np_n_ready;
   wire fin_p_ready;
   wire fin_c_ready;
-  wire needs_np_q;
 
   // T0 = R mod N and c R mod N on the second engine while Garner runs
   reg [2:0] setup_reg;
@@ -307,23 +302,17 @@ module ozp_exp_crt #(
   // An operation whose result only a later step reads runs while a chain of
   // this context owns the array. A step that reads it holds in its issue
   // phase until it is back, and the side operation may then run in that step.
-  assign needs_np_q = chain_step & (bank | (step_reg == C_EXP) | (step_reg == C_MUL_HQ) |
-      (horner_chain & run_q_reg));
-  assign np_q_ready = ~np_q_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_Q));
   assign np_n_ready = ~np_n_wait_reg & ~(side_busy_reg & (side_step_reg == C_NP_N));
   assign fin_p_ready = ~fin_p_wait_reg & ~(side_busy_reg & (side_step_reg == C_FIN_P));
   assign fin_c_ready = ~fin_c_wait_reg & ~(side_busy_reg & (side_step_reg == C_FIN_C));
-  assign hold = (phase_reg == PH_ISSUE) & ~skip & ((needs_np_q & ~np_q_ready) |
+  assign hold = (phase_reg == PH_ISSUE) & ~skip & (
       ((step_reg == C_VERIFY) & (~np_n_ready | ~setup_ready)) |
       ((step_reg == C_SUB) & ~fin_p_ready) | ((step_reg == C_CMP) & ~fin_c_ready));
   assign side_room = ((chain_step & ~skip) | hold) & ~side_busy_reg;
-  assign side_req = (np_q_wait_reg | np_n_wait_reg | fin_p_wait_reg | fin_c_wait_reg) &
-      side_room & ~stop;
+  assign side_req = (np_n_wait_reg | fin_p_wait_reg | fin_c_wait_reg) & side_room & ~stop;
 
   always @(*) begin
-    if (np_q_wait_reg) begin
-      side_step = C_NP_Q;
-    end else if (np_n_wait_reg) begin
+    if (np_n_wait_reg) begin
       side_step = C_NP_N;
     end else if (fin_p_wait_reg) begin
       side_step = C_FIN_P;
@@ -365,12 +354,6 @@ module ozp_exp_crt #(
     alu_m   = P_MOD;
     alu_dst = P_NP;
     case (alu_sel)
-      C_NP_Q: begin
-        alu_op  = `OZP_ALU_NPRIME;
-        alu_len = len_q;
-        alu_m   = Q_MOD;
-        alu_dst = Q_NP;
-      end
       C_NP_N: begin
         alu_op  = `OZP_ALU_NPRIME;
         alu_len = len_n;
@@ -453,7 +436,7 @@ module ozp_exp_crt #(
         alu_m   = (top_index_e == {POS_W{1'b0}}) ? C_VAL : CR_VAL;
       end
       default: begin
-        alu_op = `OZP_ALU_NPRIME;
+        alu_op = `OZP_ALU_FINSUB;
       end
     endcase
   end
@@ -664,27 +647,23 @@ module ozp_exp_crt #(
   // SIDE OPERATION STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      np_q_wait_reg  <= 1'b0;
       np_n_wait_reg  <= 1'b0;
       fin_p_wait_reg <= 1'b0;
       fin_c_wait_reg <= 1'b0;
       side_busy_reg  <= 1'b0;
-      side_step_reg  <= C_NP_Q;
+      side_step_reg  <= C_NP_N;
     end else if (stop) begin
-      np_q_wait_reg  <= 1'b0;
       np_n_wait_reg  <= 1'b0;
       fin_p_wait_reg <= 1'b0;
       fin_c_wait_reg <= 1'b0;
       side_busy_reg  <= 1'b0;
     end else begin
       if ((step_reg == C_IDLE) && go) begin
-        np_q_wait_reg <= 1'b1;
         np_n_wait_reg <= 1'b1;
       end else if (side_req && alu_taken) begin
         side_busy_reg <= 1'b1;
         side_step_reg <= side_step;
         case (side_step)
-          C_NP_Q:  np_q_wait_reg <= 1'b0;
           C_NP_N:  np_n_wait_reg <= 1'b0;
           C_FIN_P: fin_p_wait_reg <= 1'b0;
           default: fin_c_wait_reg <= 1'b0;
@@ -768,7 +747,7 @@ module ozp_exp_crt #(
       done_reg <= 1'b0;
       if (step_reg == C_IDLE) begin
         if (go) begin
-          step_reg   <= C_NP_P;
+          step_reg   <= C_RDBL;
           phase_reg  <= PH_ISSUE;
           half_reg   <= 1'b0;
           garner_reg <= 1'b0;
@@ -800,9 +779,6 @@ module ozp_exp_crt #(
         phase_reg <= PH_ISSUE;
         step_reg  <= step_reg + 1'b1;
         case (step_reg)
-          C_NP_P: begin
-            step_reg <= C_RDBL;
-          end
           C_EXP: begin
             step_reg <= C_FIN_Q;
           end

@@ -134,7 +134,7 @@ module ozp_exp_ctx #(
   reg st_out_reg;
   reg alu_sent_reg;
   reg alu_wait_reg;  // taken, not yet accepted by the ALU
-  reg [2:0] alu_index_reg;
+  reg [3:0] alu_index_reg;
   reg n_size_bad_reg;
   reg n_even_reg;
   reg x_zero_reg;
@@ -595,26 +595,28 @@ module ozp_exp_ctx #(
     check_need = 4'd1;
     if (crt) begin
       case (alu_index_reg)
-        3'd0: check_need = 4'd1;
-        3'd1: check_need = 4'd2;
-        3'd2: check_need = 4'd3;
-        3'd3: check_need = 4'd4;
-        3'd4: check_need = 4'd6;
-        3'd5: check_need = 4'd7;
+        4'd0: check_need = 4'd1;
+        4'd1: check_need = 4'd2;
+        4'd2: check_need = 4'd1;
+        4'd3: check_need = 4'd2;
+        4'd4: check_need = 4'd3;
+        4'd5: check_need = 4'd4;
+        4'd6: check_need = 4'd6;
+        4'd7: check_need = 4'd7;
         default: check_need = 4'd8;
       endcase
     end else if (multi) begin
       case (alu_index_reg)
-        3'd1: check_need = 4'd4;
-        3'd2: check_need = 4'd5;
-        3'd3: check_need = 4'd2;
-        3'd4: check_need = 4'd3;
+        4'd1: check_need = 4'd4;
+        4'd2: check_need = 4'd5;
+        4'd3: check_need = 4'd2;
+        4'd4: check_need = 4'd3;
         default: check_need = 4'd1;
       endcase
     end else begin
       case (alu_index_reg)
-        3'd1: check_need = 4'd3;
-        3'd2: check_need = 4'd2;
+        4'd1: check_need = 4'd3;
+        4'd2: check_need = 4'd2;
         default: check_need = 4'd1;
       endcase
     end
@@ -640,20 +642,22 @@ module ozp_exp_ctx #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ld_answered_reg <= 4'd0;
-      alu_index_reg   <= 3'd0;
+      alu_index_reg   <= 4'd0;
       checks_done_reg <= 1'b0;
       recheck_reg     <= 1'b0;
       first_fail_reg  <= 5'd0;
       check_det_reg   <= 1'b0;
-      n_size_bad_reg  <= 1'b0;
-      n_even_reg      <= 1'b0;
-      x_zero_reg      <= 1'b0;
-      base_bad_reg    <= 1'b0;
-      fold_bad_reg    <= 1'b0;
+
+      // held failures
+      n_size_bad_reg <= 1'b0;
+      n_even_reg     <= 1'b0;
+      x_zero_reg     <= 1'b0;
+      base_bad_reg   <= 1'b0;
+      fold_bad_reg   <= 1'b0;
     end else begin
       check_det_reg <= eval_differs & ~fm_stop;
       if (attempt_start || eval_again) begin
-        alu_index_reg   <= 3'd0;
+        alu_index_reg   <= 4'd0;
         checks_done_reg <= 1'b0;
         recheck_reg     <= eval_again;
         n_size_bad_reg  <= 1'b0;
