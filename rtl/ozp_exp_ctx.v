@@ -117,6 +117,11 @@ module ozp_exp_ctx #(
   localparam S_CRT = 5'd20;
   localparam S_FOLD = 5'd21;
 
+  // LOADS EACH CHECK READS
+  localparam [63:0] CRT_NEED = 64'h1111_1118_7643_2121;
+  localparam [63:0] MULTI_NEED = 64'h1111_1111_1113_2541;
+  localparam [63:0] PLAIN_NEED = 64'h1111_1111_1111_1231;
+
   // STORE ADDRESSES
   localparam [SW-1:0] A_TMP2 = {CTX, 1'b0, `OZP_RG_TMP2};
   localparam [SW-1:0] A_M = {CTX, 1'b1, `OZP_RG_TMP1};
@@ -150,7 +155,7 @@ module ozp_exp_ctx #(
   reg recheck_reg;  // second pass of the list after a failure
   reg [4:0] first_fail_reg;
   reg check_det_reg;
-  reg [3:0] check_need;
+  wire [3:0] check_need;
   reg [4:0] check_fail;
   wire [4:0] failed;  // size, even, zero exponent, base, fold form
   wire check_state;
@@ -590,37 +595,9 @@ module ozp_exp_ctx #(
   assign eval_again = (state_reg == S_EVAL) & (failed != 5'd0) & ~recheck_reg;
   assign eval_differs = (state_reg == S_EVAL) & recheck_reg & (failed != first_fail_reg);
 
-  // loads answered before check i can go
-  always @(*) begin
-    check_need = 4'd1;
-    if (crt) begin
-      case (alu_index_reg)
-        4'd0: check_need = 4'd1;
-        4'd1: check_need = 4'd2;
-        4'd2: check_need = 4'd1;
-        4'd3: check_need = 4'd2;
-        4'd4: check_need = 4'd3;
-        4'd5: check_need = 4'd4;
-        4'd6: check_need = 4'd6;
-        4'd7: check_need = 4'd7;
-        default: check_need = 4'd8;
-      endcase
-    end else if (multi) begin
-      case (alu_index_reg)
-        4'd1: check_need = 4'd4;
-        4'd2: check_need = 4'd5;
-        4'd3: check_need = 4'd2;
-        4'd4: check_need = 4'd3;
-        default: check_need = 4'd1;
-      endcase
-    end else begin
-      case (alu_index_reg)
-        4'd1: check_need = 4'd3;
-        4'd2: check_need = 4'd2;
-        default: check_need = 4'd1;
-      endcase
-    end
-  end
+  // loads answered before check i can go, four bits per check index
+  assign check_need = crt ? CRT_NEED[{alu_index_reg, 2'b00}+:4] :
+      multi ? MULTI_NEED[{alu_index_reg, 2'b00}+:4] : PLAIN_NEED[{alu_index_reg, 2'b00}+:4];
 
   // failure bits of an answer: size, even, zero exponent, base, fold form
   always @(*) begin
