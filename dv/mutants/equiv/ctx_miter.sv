@@ -201,9 +201,9 @@ module ctx_miter #(
     input wire [`CTX_IN_W-1:0] inputs
 );
 
-  // Context states in which no job has yet passed its load wait
+  // Context states in which no attempt has yet cleared its check results
   localparam [31:0] BEFORE_CHECKS = (32'd1 << 0) | (32'd1 << 1) | (32'd1 << 2) | (32'd1 << 3) |
-      (32'd1 << 4) | (32'd1 << 5) | (32'd1 << 6) | (32'd1 << 17) | (32'd1 << 18) | (32'd1 << 19);
+      (32'd1 << 4) | (32'd1 << 17) | (32'd1 << 18) | (32'd1 << 19);
   localparam [4:0] S_IDLE = 5'd0;
 
   reg first_reg = 1'b1;
