@@ -232,7 +232,9 @@ Review of the CRT schedule
 
 The argument checks were moved beside the loads, the verification's T0 and
 c·R mod N beside Garner, and a failing check now runs again. The review of
-that plan found the cases below.
+that plan found the cases below. A later change, which moved NPRIME of p and q
+from the CRT program into the check list, was reviewed the same way and no
+fault was found.
 
 .. list-table::
    :header-rows: 1
