@@ -224,8 +224,8 @@ Review of detection and recovery
      - ``fault_drain_count``, ``fault_two_checks``, ``fault_wrap_pointer_slots``; no case puts two sources in one cycle
    * - One flip of a CHECK or CMP flag (LT of CMP A < N, for example) fails a valid job with BASE_RANGE, EVEN_MODULUS, ZERO_EXPONENT or BAD_SIZE. An argument status is not a detection, so there is no retry.
      - medium
-     - Open. A failing argument check is run once more before its status is given, and a disagreement is a detection. Passing jobs keep their fixed time.
-     - none yet (open, listed in the README)
+     - A job whose checks find a failure runs every check once more, and a second run that does not fail the same checks is a verification detection (CNT_VERIFY, retried). Passing jobs run the checks once and keep their time. A flip toward a pass is not covered (see the CRT schedule review).
+     - ``fault_check_flip_crt``, ``fault_check_flip_modexp``
    * - A flip moves the idle ALU to the write or drain state right after R² is written. The spurious write pass zeroes R² in the store and answers a context that expects nothing, so a MODEXP completes OK with a result of 0.
      - high
      - A busy state with no accepted operation, or an accepted operation in idle or wipe, is taken as stuck. The ALU answers the last owner with a detection before any store write and wipes its whole buffer, and it takes no request before that answer, so the owner retries.
@@ -239,16 +239,37 @@ Review of detection and recovery
      - The bound loaded at the start includes the allowance of a burst in the same cycle.
      - top-level fault case ``fault_burst_at_start`` (bound checked against the architecture note's plus one WD_ALLOW); ``make formal`` proof ``fault_ctx_wdog``
 
+Review of the table and address checks
+=======================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The window reader's state flips from WAIT to an unused code, which took the pick branch with both held words zero, or ``got_low_reg`` flips before the low word returns, which takes the low word as the high one. Either gives a wrong window whose parity matches.
+     - high
+     - The reader counts the words returned since the take and a pick needs exactly two. A pick from any state but PICK, or a wait past seven cycles, is a reader fault, and the answer carries odd parity.
+     - ``fault_window_state`` (WAIT to 7), ``fault_window_low``
+   * - With w = 1 and L up to 4 the A-stage load (L grants, the 3-cycle latency, the drain and the take) does not fit in the one-product slack by the plan's bound, so a product can wait for its table entry.
+     - low
+     - None. A wait changes only the cycle count, and it depends on the job's own traffic on the table bank, not on the exponent. Listed in the README.
+     - reasoning only, no test
+   * - The sticky error flags had no clear, so a detected first attempt would mark the retry too and end FAULT_RESIDUE. The squaring up-counter started at 0, so every healthy job broke the invariant at its first CP_EXP command.
+     - medium
+     - Both flags clear at chain start. The up-counter is loaded with 1 by CP_FIRST, which is itself a squaring.
+     - ``fault_square_count`` (OK with RETRIED), ``modexp_*`` and ``timing_*``
+
 Review of the chained-row shift and the wrap entry
+==================================================
 
 The plan shortened the shift of a chained first row from two cycles to one,
 moved the wrap's entry occupancy out of the cut-through path and split the
 wrap. The reviewer worked the cases below through it and showed no failing
 case. The arm window was found while the RTL was written.
-=======
-
-Review of the table and address checks
-=======================================
 
 .. list-table::
    :header-rows: 1
@@ -282,15 +303,33 @@ Review of the table and address checks
      - none
      - None needed. The hold and the shifted row end in the same cycle. The ring checker asserts that a chained row replaces only result beats.
      - ``a_chain_no_clash`` in every array run, ``busy_interleaved_17`` and ``busy_interleaved_33``
-   * - The window reader's state flips from WAIT to an unused code, which took the pick branch with both held words zero, or ``got_low_reg`` flips before the low word returns, which takes the low word as the high one. Either gives a wrong window whose parity matches.
-     - high
-     - The reader counts the words returned since the take and a pick needs exactly two. A pick from any state but PICK, or a wait past seven cycles, is a reader fault, and the answer carries odd parity.
-     - ``fault_window_state`` (WAIT to 7), ``fault_window_low``
-   * - With w = 1 and L up to 4 the A-stage load (L grants, the 3-cycle latency, the drain and the take) does not fit in the one-product slack by the plan's bound, so a product can wait for its table entry.
-     - low
-     - None. A wait changes only the cycle count, and it depends on the job's own traffic on the table bank, not on the exponent. Listed in the README.
-     - reasoning only, no test
-   * - The sticky error flags had no clear, so a detected first attempt would mark the retry too and end FAULT_RESIDUE. The squaring up-counter started at 0, so every healthy job broke the invariant at its first CP_EXP command.
+
+Review of the CRT schedule
+==========================
+
+The argument checks were moved beside the loads, the verification's T0 and
+c·R mod N beside Garner, and a failing check now runs again. The review of
+that plan found the cases below. A later change, which moved NPRIME of p and q
+from the CRT program into the check list, was reviewed the same way and no
+fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A valid MODEXP passes CMP A < N, and ``base_bad_reg`` flips while the context waits for its last check. The status is BASE_RANGE with no detection, because only failing ALU answers were to be rerun.
      - medium
-     - Both flags clear at chain start. The up-counter is loaded with 1 by CP_FIRST, which is itself a squaring.
-     - ``fault_square_count`` (OK with RETRIED), ``modexp_*`` and ``timing_*``
+     - The rerun is decided at the status step, from the held failure bits. A job with any failure runs the whole check list again and compares the two sets of failures, so an upset answer and an upset held bit are both caught.
+     - ``fault_check_flip_crt``, ``fault_check_flip_modexp`` (answer flags). No case flips a held bit.
+   * - MODEXP with A = N + 5, and the LT flag of CMP A < N flips to 1. Only failing checks are rerun, so the job passes, computes A^X mod N with every product check passing, and completes OK where BASE_RANGE is due.
+     - medium
+     - None in the sequencer. The fix is a duplicated flag computation in the ALU compared at its answer, which is outside this change. Listed in the README.
+     - none yet
+   * - Four rings of RSA-2048 CRT jobs. A job reaches Garner while the other slot runs another context's chain, so the verification set-up gets a slot only when Garner frees its own and adds a chain start before the verification.
+     - low
+     - None needed for correctness. The saving holds only with a free slot, which the architecture note states. The busy-share figure is measured again.
+     - ``crt_rings_2048_same``

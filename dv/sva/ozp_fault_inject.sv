@@ -110,7 +110,6 @@ module ozp_fault_inject #(
   //         address field of u_exp_seq.u_st_chan.out_data_reg; polled as 42
   //  79     u_dma.u_rd.split_addr_reg                          60   next beat address of a load,
   //         polled with the split active in bits 0 and 4 and its context in bits 8 to 9
-  localparam NUM_POINT = 100;
   localparam LOAD_BEAT = 70;
   localparam LOAD_PREV = 71;
   localparam PORT_STALL = 72;
@@ -121,6 +120,9 @@ module ozp_fault_inject #(
   localparam STORE_ADDR = 77;
   localparam HELD_RESULT = 78;
   localparam SPLIT_ADDR = 79;
+  //  45     u_aux_alu answer flags: mask bit 0 flips carry1_reg (CMP LT), bit 1
+  //         flag_odd_reg (CHECK ODD), bit 2 flag_zero_reg (CHECK ZERO). Polled with
+  //         alu_rsp_valid in bit 0, op_reg in bits 8 to 15 and alu_rsp_ctx in bits 16 to 23.
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -130,6 +132,7 @@ module ozp_fault_inject #(
   localparam STORE_REQ = 42;
   localparam JOB_STATE = 43;
   localparam PROGRAM_STEP = 44;
+  localparam ALU_FLAGS = 45;
 
   import "DPI-C" function int ozp_fault_armed(
     input int slot_ctx_bits,
@@ -161,6 +164,12 @@ module ozp_fault_inject #(
     input longint high_macro
   );
 
+  import "DPI-C" function void ozp_phase_step(
+    input int ctx,
+    input int state,
+    input int step
+  );
+
   localparam EV_JOB = 0;
   localparam EV_DET = 1;
   localparam EV_DED = 2;
@@ -173,6 +182,32 @@ module ozp_fault_inject #(
   localparam EV_VERIFY = 10;
   localparam EV_EXPIRE = 11;
   localparam EV_WD_COUNT = 12;
+
+  // JOB AND CRT PROGRAM STEPS
+  // Every change of a context's job state or CRT step is reported for the
+  // phase lines of the CRT target cases.
+  reg [9:0] phase_seen[NC];
+  wire [9:0] phase_now[NC];
+
+  assign phase_now[0] = {ozp_pka.u_exp_seq.g_ctx[0].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[0].u_ctx.u_chains.u_crt.step_reg};
+  assign phase_now[1] = {ozp_pka.u_exp_seq.g_ctx[1].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[1].u_ctx.u_chains.u_crt.step_reg};
+  assign phase_now[2] = {ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[2].u_ctx.u_chains.u_crt.step_reg};
+  assign phase_now[3] = {ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg,
+                         ozp_pka.u_exp_seq.g_ctx[3].u_ctx.u_chains.u_crt.step_reg};
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NC; i++) begin
+      if (!rst_n) begin
+        phase_seen[i] <= 10'd0;
+      end else if (phase_now[i] != phase_seen[i]) begin
+        phase_seen[i] <= phase_now[i];
+        ozp_phase_step(i, int'(phase_now[i][9:5]), int'(phase_now[i][4:0]));
+      end
+    end
+  end
 
   // OBSERVED EVENTS
   // Sampled at the rising edge, so every value is the one of the ending cycle.
@@ -376,6 +411,10 @@ module ozp_fault_inject #(
           value_lo[0] = ozp_pka.u_dma.u_rd.split_active_reg;
           value_lo[4] = ozp_pka.u_dma.u_rd.split_active_reg;
           value_lo[8+:2] = ozp_pka.u_dma.u_rd.split_ctx_reg;
+        ALU_FLAGS: begin
+          value_lo[0] = ozp_pka.alu_rsp_valid;
+          value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
+          value_lo[16+:8] = 8'(ozp_pka.alu_rsp_ctx);
         end
         ALU_SUM: begin
           value_lo[0] = ozp_pka.u_aux_alu.u_datapath.sa_valid_reg;
@@ -625,6 +664,18 @@ module ozp_fault_inject #(
         end
         if (point == JOB_STATE) job_flip(int'(mask_hi), mask_lo[2:0]);
         if (point == PROGRAM_STEP) step_flip(int'(mask_hi), mask_lo[4:0]);
+        if (point == ALU_FLAGS && mask_lo[0]) begin
+          force ozp_pka.u_aux_alu.carry1_reg = ~ozp_pka.u_aux_alu.carry1_reg;
+          release ozp_pka.u_aux_alu.carry1_reg;
+        end
+        if (point == ALU_FLAGS && mask_lo[1]) begin
+          force ozp_pka.u_aux_alu.flag_odd_reg = ~ozp_pka.u_aux_alu.flag_odd_reg;
+          release ozp_pka.u_aux_alu.flag_odd_reg;
+        end
+        if (point == ALU_FLAGS && mask_lo[2]) begin
+          force ozp_pka.u_aux_alu.flag_zero_reg = ~ozp_pka.u_aux_alu.flag_zero_reg;
+          release ozp_pka.u_aux_alu.flag_zero_reg;
+        end
         if (point == STORE_REQ) begin
           force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
               ($bits(ozp_pka.u_exp_seq.u_st_chan.out_data_reg)'(mask_lo[`OZP_SADDR_W-1:0]) <<
