@@ -873,6 +873,136 @@ Flips are started in index order, so the flips done are a prefix of the
 seed's list, the same as a run with that ``FAULTS_FLIPS``, and the stop itself
 is one failure.
 
+Control set results
+-------------------
+
+The control set was run on the RTL of this revision with ``make faults
+FAULTS_SET=control FAULTS_JOBS=2 FAULTS_SECONDS=4181``. On a shared machine it
+finished the first 297 of the 2,000 flips of seed ``kestrel`` in 4,547 s and
+16,562,069 cycles, so the figures below are that prefix, and the stop counts as
+one failure. The rest of the 2,000 was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Flips
+     - Caught
+     - Masked
+     - Escaped
+     - Hung
+     - Result-changing
+   * - Sequencer
+     - 65
+     - 0
+     - 64
+     - 1
+     - 0
+     - 1
+   * - DMA
+     - 72
+     - 1
+     - 66
+     - 4
+     - 1
+     - 6
+   * - Ring manager
+     - 77
+     - 0
+     - 61
+     - 12
+     - 4
+     - 16
+   * - Fault manager
+     - 83
+     - 19
+     - 53
+     - 7
+     - 4
+     - 12
+   * - All
+     - 297
+     - 20
+     - 244
+     - 24
+     - 9
+     - 35
+
+Two of the 35 result-changing flips were caught. The escapes and hangs fall on
+14 registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Escaped
+     - Hung
+     - What the flips did
+   * - ``fault.ctx.scrub_req_reg``
+     - 4
+     - 0
+     - a scrub of the job's own context during the job, which released a wrong result with OK twice and failed a valid job with BAD_SIZE twice
+   * - ``seq.u_done_chan.out_valid_reg``
+     - 1
+     - 0
+     - a done without a result, completed OK with no result written
+   * - ``ring.cpl_state_reg``
+     - 3
+     - 1
+     - a completion record written far outside every ring, or no completion
+   * - ``ring.ring0.cq_tail_reg``
+     - 2
+     - 0
+     - a completion record written outside the completion ring (bits 9 and 10 are not masked by the ring size)
+   * - ``dma.u_wr.cpl_wait_reg``
+     - 2
+     - 0
+     - a completion record written to address 0
+   * - ``ring.ring0.drop_reg``
+     - 3
+     - 0
+     - no completion record, with STATUS.IDLE set
+   * - ``ring.ring0.index_reg``
+     - 2
+     - 0
+     - a completion record with a wrong INDEX
+   * - ``dma.u_wr.u_w_order.count_reg``
+     - 1
+     - 0
+     - a completion record with TAG 0
+   * - ``ring.done_valid_reg``
+     - 2
+     - 0
+     - a completion with an undefined status code
+   * - ``fault.ctx.abort_pending_reg``
+     - 3
+     - 0
+     - ABORTED with no abort command
+   * - ``dma.u_rd.u_load_fifo.mem_reg``
+     - 1
+     - 0
+     - a changed load command, which failed a valid job with BASE_RANGE
+   * - ``fault.ctx.job_reg``
+     - 0
+     - 4
+     - no completion and no detection
+   * - ``ring.ctx.owner_reg``
+     - 0
+     - 3
+     - the result is written and ring 0 gets no completion
+   * - ``dma.u_wr.u_b_order.wr_ptr_reg``
+     - 0
+     - 1
+     - the result is written and no completion follows
+
+A further 17 flips failed the run without an escape. They fell on the fault
+manager's event registers (``ev_reg``, ``ev_ecc_unc_reg``) and its
+``retry_reg``, which are the detection and the retry themselves, so the rerun
+with the checks held off still saw a detection. Each of those jobs released
+the model's result. The event registers should leave the table, as the default
+set leaves out the check's own registers, and the retry register needs a rule
+of its own. This has not been done, so the table and the run above agree.
+
 Exclusions
 ----------
 
