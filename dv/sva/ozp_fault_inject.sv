@@ -89,7 +89,6 @@ module ozp_fault_inject #(
   //  69     u_exp_seq.u_window.got_low_reg                     1    low word of the window back
   //         60 to 69 have DPI calls of their own (ozp_table_*) and share one polled value,
   //         laid out in the table block below.
-  localparam NUM_POINT = 100;
   //  70     u_dma.u_unpack.beat_reg                            128  load beat being realigned,
   //         mask_lo on bits 63:0 and mask_hi on bits 127:64
   //  71     u_dma.u_unpack.prev_reg                            64   chunk below the current one,
@@ -120,9 +119,10 @@ module ozp_fault_inject #(
   localparam STORE_ADDR = 77;
   localparam HELD_RESULT = 78;
   localparam SPLIT_ADDR = 79;
-  //  45     u_aux_alu answer flags: mask bit 0 flips carry1_reg (CMP LT), bit 1
+  //  45     u_aux_alu.u_datapath answer flags: mask bit 0 flips carry1_reg (CMP LT), bit 1
   //         flag_odd_reg (CHECK ODD), bit 2 flag_zero_reg (CHECK ZERO). Polled with
   //         alu_rsp_valid in bit 0, op_reg in bits 8 to 15 and alu_rsp_ctx in bits 16 to 23.
+  localparam NUM_POINT = 100;
   localparam WRAP_HEAD = 31;
   localparam ALL_RESULT_ROWS = 23;
   localparam RESULT_BUFFER = 28;
@@ -181,7 +181,6 @@ module ozp_fault_inject #(
   localparam EV_ALU_DET = 9;
   localparam EV_VERIFY = 10;
   localparam EV_EXPIRE = 11;
-  localparam EV_WD_COUNT = 12;
 
   // JOB AND CRT PROGRAM STEPS
   // Every change of a context's job state or CRT step is reported for the
@@ -208,6 +207,7 @@ module ozp_fault_inject #(
       end
     end
   end
+  localparam EV_WD_COUNT = 12;
 
   // OBSERVED EVENTS
   // Sampled at the rising edge, so every value is the one of the ending cycle.
@@ -411,6 +411,7 @@ module ozp_fault_inject #(
           value_lo[0] = ozp_pka.u_dma.u_rd.split_active_reg;
           value_lo[4] = ozp_pka.u_dma.u_rd.split_active_reg;
           value_lo[8+:2] = ozp_pka.u_dma.u_rd.split_ctx_reg;
+        end
         ALU_FLAGS: begin
           value_lo[0] = ozp_pka.alu_rsp_valid;
           value_lo[8+:8] = 8'(ozp_pka.u_aux_alu.op_reg);
@@ -665,16 +666,16 @@ module ozp_fault_inject #(
         if (point == JOB_STATE) job_flip(int'(mask_hi), mask_lo[2:0]);
         if (point == PROGRAM_STEP) step_flip(int'(mask_hi), mask_lo[4:0]);
         if (point == ALU_FLAGS && mask_lo[0]) begin
-          force ozp_pka.u_aux_alu.carry1_reg = ~ozp_pka.u_aux_alu.carry1_reg;
-          release ozp_pka.u_aux_alu.carry1_reg;
+          force ozp_pka.u_aux_alu.u_datapath.carry1_reg = ~ozp_pka.u_aux_alu.u_datapath.carry1_reg;
+          release ozp_pka.u_aux_alu.u_datapath.carry1_reg;
         end
         if (point == ALU_FLAGS && mask_lo[1]) begin
-          force ozp_pka.u_aux_alu.flag_odd_reg = ~ozp_pka.u_aux_alu.flag_odd_reg;
-          release ozp_pka.u_aux_alu.flag_odd_reg;
+          force ozp_pka.u_aux_alu.u_datapath.flag_odd_reg = ~ozp_pka.u_aux_alu.u_datapath.flag_odd_reg;
+          release ozp_pka.u_aux_alu.u_datapath.flag_odd_reg;
         end
         if (point == ALU_FLAGS && mask_lo[2]) begin
-          force ozp_pka.u_aux_alu.flag_zero_reg = ~ozp_pka.u_aux_alu.flag_zero_reg;
-          release ozp_pka.u_aux_alu.flag_zero_reg;
+          force ozp_pka.u_aux_alu.u_datapath.flag_zero_reg = ~ozp_pka.u_aux_alu.u_datapath.flag_zero_reg;
+          release ozp_pka.u_aux_alu.u_datapath.flag_zero_reg;
         end
         if (point == STORE_REQ) begin
           force ozp_pka.u_exp_seq.u_st_chan.out_data_reg = ozp_pka.u_exp_seq.u_st_chan.out_data_reg ^
@@ -983,20 +984,6 @@ module ozp_fault_inject #(
   // of every store bank.
   import "DPI-C" function int ozp_fault_unit_armed();
   import "DPI-C" function void ozp_fault_unit_poll(
-  // TABLE, WINDOW AND ADDRESS POINTS
-  // Points 60 to 69 act on context 0's first chain engine and on slot 0, and
-  // their cases check that the job runs there. Every point is polled with the
-  // same two words:
-  //   low   4:0 program step, 7:5 squaring counter, 9:8 window queue count,
-  //         21:10 queue0_reg, 24:22 loader state, 31:25 loader word index,
-  //         45:32 ld_aaddr_reg, 46 writer busy, 47 B word read, 48 slot free,
-  //         50:49 slot context, 53:51 window reader state, 56:54 its engine,
-  //         57 window answer, 59:58 B source of the issuing product
-  //   high  13:0 wr_addr_reg, 21:14 writer word index, 28:22 B word index,
-  //         29 command queued, 32:30 products taken, 35:33 products written,
-  //         38:36 FOLD program step, 41:39 FOLD squaring counter, 42 FOLD's ALU answer
-  import "DPI-C" function int ozp_table_armed();
-  import "DPI-C" function void ozp_table_poll(
     input  int     point,
     input  longint value_lo,
     input  longint value_hi,
@@ -1236,6 +1223,26 @@ module ozp_fault_inject #(
     ozp_fault_unit_count(1 + bank_index, nonzero, first);
   endtask
 
+  // TABLE, WINDOW AND ADDRESS POINTS
+  // Points 60 to 69 act on context 0's first chain engine and on slot 0, and
+  // their cases check that the job runs there. Every point is polled with the
+  // same two words:
+  //   low   4:0 program step, 7:5 squaring counter, 9:8 window queue count,
+  //         21:10 queue0_reg, 24:22 loader state, 31:25 loader word index,
+  //         45:32 ld_aaddr_reg, 46 writer busy, 47 B word read, 48 slot free,
+  //         50:49 slot context, 53:51 window reader state, 56:54 its engine,
+  //         57 window answer, 59:58 B source of the issuing product
+  //   high  13:0 wr_addr_reg, 21:14 writer word index, 28:22 B word index,
+  //         29 command queued, 32:30 products taken, 35:33 products written,
+  //         38:36 FOLD program step, 41:39 FOLD squaring counter, 42 FOLD's ALU answer
+  import "DPI-C" function int ozp_table_armed();
+  import "DPI-C" function void ozp_table_poll(
+    input  int     point,
+    input  longint value_lo,
+    input  longint value_hi,
+    output longint mask_lo,
+    output longint mask_hi
+  );
   import "DPI-C" function void ozp_table_event(
     input int kind,
     input int arg0,
