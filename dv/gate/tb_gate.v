@@ -8,7 +8,7 @@ module tb_gate;
   localparam RESET_CYCLES = 16;
   localparam CYCLE_LIMIT = 2000000;
   localparam POLL_GAP = 200;
-  localparam PROGRESS_GAP = 5000;
+  localparam PROGRESS_GAP = 1000;
   localparam QUEUE_DEPTH = 64;
 
   // REGISTER OFFSETS
@@ -485,6 +485,7 @@ module tb_gate;
     reg_write(R_CTRL, 32'h1);
     reg_write(RR_SQ_TAIL, JOB_COUNT);
     $display("cycle %0d: %0d jobs submitted", cycle, JOB_COUNT);
+    $fflush;
 
     // COMPLETIONS
     value = 0;
