@@ -518,7 +518,7 @@ module ozp_flip_inject #(
       `OZP_SEQ_CTX(112, u_chains.u_crt.add_q_reg)
       `OZP_SEQ_CTX(113, u_chains.u_crt.equal_reg)
       `OZP_SEQ_CTX(114, u_chains.u_crt.done_reg)
-      `OZP_SEQ_CTX(115, u_chains.u_crt.np_q_wait_reg)
+      `OZP_SEQ_CTX(115, u_chains.u_crt.fin_c_wait_reg)
       `OZP_SEQ_CTX(116, u_chains.u_crt.np_n_wait_reg)
       `OZP_SEQ_CTX(117, u_chains.u_crt.fin_p_wait_reg)
       `OZP_SEQ_CTX(118, u_chains.u_crt.side_busy_reg)
