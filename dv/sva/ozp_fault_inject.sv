@@ -1030,6 +1030,48 @@ module ozp_fault_inject #(
     ozp_fault_unit_count(1 + bank_index, nonzero, first);
   endtask
 
+  // POINTS 90 TO 94
+  // Ring manager registers, served through their own DPI calls.
+  //
+  //  index  register                                           width
+  //  90     u_ring_mgr.cpl_state_reg                            3    completion engine state
+  //  91     u_ring_mgr.g_ring[0].cq_tail_reg                    12   completion tail of ring 0
+  //         Both are polled with cpl_state_reg in bits 0 to 2 of the low word,
+  //         cpl_ring_reg in bits 8 to 10, the state of ring 0 in bits 16 to 18
+  //         and cq_tail_reg of ring 0 in bits 32 to 43.
+  import "DPI-C" function int ozp_fault_ring_armed();
+  import "DPI-C" function void ozp_fault_ring_poll(
+    input  int     point,
+    input  longint value_lo,
+    output longint mask_lo
+  );
+  localparam RING_CPL_STATE = 90;
+  localparam RING_CQ_TAIL = 91;
+  int     ring_point;
+  longint ring_lo;
+  longint ring_mask;
+
+  always @(negedge clk) begin
+    ring_point = ozp_fault_ring_armed();
+    if (ring_point == RING_CPL_STATE || ring_point == RING_CQ_TAIL) begin
+      ring_lo = 0;
+      ring_lo[0+:3] = ozp_pka.u_ring_mgr.cpl_state_reg;
+      ring_lo[8+:3] = ozp_pka.u_ring_mgr.cpl_ring_reg;
+      ring_lo[16+:3] = ozp_pka.u_ring_mgr.g_ring[0].state_reg;
+      ring_lo[32+:`OZP_PTR_W] = ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
+      ozp_fault_ring_poll(ring_point, ring_lo, ring_mask);
+      if (ring_mask != 0 && ring_point == RING_CPL_STATE) begin
+        force ozp_pka.u_ring_mgr.cpl_state_reg = ozp_pka.u_ring_mgr.cpl_state_reg ^ ring_mask[2:0];
+        release ozp_pka.u_ring_mgr.cpl_state_reg;
+      end
+      if (ring_mask != 0 && ring_point == RING_CQ_TAIL) begin
+        force ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg =
+            ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg ^ ring_mask[`OZP_PTR_W-1:0];
+        release ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
+      end
+    end
+  end
+
 endmodule
 
 
