@@ -140,6 +140,7 @@ bind ozp_ring_mgr ozp_ring_live_chk u_ring_live_chk (
     .ring_reset     (ring_reset),
     .ring_busy      (ring_busy),
     .ring_reset_done(ring_reset_done),
+    .ring_halted    (ring_halted),
     .fetch_ring     (fetch_ring_reg),
     .cpl_ring       (cpl_ring_reg)
 );

@@ -19,6 +19,7 @@ module ozp_ring_live_chk (
     input logic [            `OZP_NUM_RING-1:0] ring_reset,
     input logic [            `OZP_NUM_RING-1:0] ring_busy,
     input logic [            `OZP_NUM_RING-1:0] ring_reset_done,
+    input logic [            `OZP_NUM_RING-1:0] ring_halted,
     input logic [               `OZP_RING_W-1:0] fetch_ring,  // ring of the fetch engine
     input logic [               `OZP_RING_W-1:0] cpl_ring      // ring of the completion engine
 );
@@ -103,7 +104,7 @@ module ozp_ring_live_chk (
           dropped_reg <= reset_seen_reg || ring_reset[r];
           age_reg     <= '0;
         end else begin
-          if (recorded || ring_reset_done[r]) open_reg <= 1'b0;
+          if (recorded || ring_reset_done[r] || ring_halted[r]) open_reg <= 1'b0;
           if (ring_reset[r]) dropped_reg <= 1'b1;
           if (open_reg && !dropped_reg && !waiting && !(&age_reg)) age_reg <= age_reg + 1'b1;
         end
