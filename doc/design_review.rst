@@ -279,3 +279,32 @@ case. The arm window was found while the RTL was written.
      - none
      - None needed. The hold and the shifted row end in the same cycle. The ring checker asserts that a chained row replaces only result beats.
      - ``a_chain_no_clash`` in every array run, ``busy_interleaved_17`` and ``busy_interleaved_33``
+
+Control-state flips
+===================
+
+A single-bit flip of a ring manager register could write a completion record
+outside the completion ring or stop the completion engine. We now check the
+state and the pointer that form the record's address before its AW is issued.
+The cases flip one register once, on a MODEXP of two words on ring 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``cpl_state_reg`` moved from LOAD to REQ issues a completion AW with the address of an earlier record, or an unset one, outside the completion slot.
+     - high
+     - An inverted copy of the state is compared every cycle. A mismatch gates the AW request and ends the waiting ring's record as a completion write error, so the ring halts with ERR and nothing is written.
+     - ``fault_ring_cpl_load``
+   * - ``cpl_state_reg`` moved from IDLE to WAIT while a job runs leaves the engine waiting for a response that never comes. The job's result is written and its completion never is.
+     - high
+     - The same copy. With no ring waiting for a record, the engine returns to idle and the job completes normally.
+     - ``fault_ring_cpl_idle``
+   * - A flipped bit of ``cq_tail_reg`` places the record outside the completion ring.
+     - high
+     - A parity bit per ring over CQ_TAIL is checked when the record is loaded. A mismatch halts the ring with ERR and writes nothing.
+     - ``fault_ring_cq_tail``

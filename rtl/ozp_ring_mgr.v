@@ -121,6 +121,7 @@ module ozp_ring_mgr (
   wire [NR-1:0]    ring_eligible;
   wire [NR-1:0]    ring_abort_need;
   wire [NR-1:0]    ring_cpl_pending;
+  wire [NR-1:0]    ring_tail_bad;
   wire [NR-1:0]    ring_command;
 
   assign ring_command = ring_abort | ring_reset;
@@ -303,6 +304,8 @@ module ozp_ring_mgr (
 
   // COMPLETION ENGINE
   reg  [            2:0] cpl_state_reg;
+  reg  [            2:0] cpl_state_inv_reg;  // inverted copy of cpl_state_reg
+  reg  [            2:0] cpl_state_next;
   reg  [         RW-1:0] cpl_ring_reg;
   reg                    cpl_write_reg;
   reg                    cpl_err_reg;
@@ -316,17 +319,23 @@ module ozp_ring_mgr (
   wire                   cpl_pick;
   wire [         NR-1:0] cpl_ring;
   wire [         NR-1:0] cpl_finish;
+  wire                   cpl_state_bad;
+  wire                   cpl_tail_bad;
+  wire                   cpl_held;
 
-  assign cpl_pick       = (cpl_state_reg == CS_IDLE) & (|ring_cpl_pending);
+  assign cpl_state_bad  = |(cpl_state_reg ^ ~cpl_state_inv_reg);
+  assign cpl_tail_bad   = ring_tail_bad[cpl_ring_reg];
+  assign cpl_held       = ring_cpl_pending[cpl_ring_reg];
+  assign cpl_pick       = (cpl_state_reg == CS_IDLE) & ~cpl_state_bad & (|ring_cpl_pending);
   assign cpl_ring       = {{(NR - 1) {1'b0}}, 1'b1} << cpl_ring_reg;
-  assign cpl_finish     = (cpl_state_reg == CS_FIN) ? cpl_ring : {NR{1'b0}};
+  assign cpl_finish     = ((cpl_state_reg == CS_FIN) & ~cpl_state_bad) ? cpl_ring : {NR{1'b0}};
 
-  assign cpl_req_valid  = (cpl_state_reg == CS_REQ);
+  assign cpl_req_valid  = (cpl_state_reg == CS_REQ) & ~cpl_state_bad;
   assign cpl_req_addr   = cpl_addr_reg;
   assign cpl_req_data   = cpl_data_reg;
   assign ev_comp        = (cpl_write_reg & ~cpl_err_reg) ? cpl_finish : {NR{1'b0}};
   assign ev_err         = (cpl_write_reg & cpl_err_reg) ? cpl_finish : {NR{1'b0}};
-  assign ctx_release    = (cpl_state_reg == CS_FIN);
+  assign ctx_release    = (cpl_state_reg == CS_FIN) & ~cpl_state_bad;
   assign ctx_release_id = cpl_ctx_reg;
 
   ozp_rr_arb #(
@@ -343,42 +352,73 @@ module ozp_ring_mgr (
 
   // A record is dropped only when the ring reset came before the engine took
   // it. Once taken, the record is written and the reset waits for it.
+  always @(*) begin
+    cpl_state_next = cpl_state_reg;
+    case (cpl_state_reg)
+      CS_IDLE: begin
+        if (cpl_pick) begin
+          cpl_state_next = CS_LOAD;
+        end
+      end
+      CS_LOAD: cpl_state_next = (ring_drop[cpl_ring_reg] | cpl_tail_bad) ? CS_FIN : CS_ADDR;
+      CS_ADDR: cpl_state_next = CS_REQ;
+      CS_REQ: begin
+        if (cpl_req_ready) begin
+          cpl_state_next = CS_WAIT;
+        end
+      end
+      CS_WAIT: begin
+        if (cpl_rsp_valid) begin
+          cpl_state_next = CS_FIN;
+        end
+      end
+      CS_FIN:  cpl_state_next = CS_IDLE;
+      default: cpl_state_next = CS_IDLE;
+    endcase
+
+    // A state that disagrees with its copy ends the record of a waiting ring
+    // as a write error, so the ring halts and nothing more is written.
+    if (cpl_state_bad) begin
+      cpl_state_next = cpl_held ? CS_FIN : CS_IDLE;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      cpl_state_reg <= CS_IDLE;
-      cpl_ring_reg  <= {RW{1'b0}};
-      cpl_write_reg <= 1'b0;
-      cpl_err_reg   <= 1'b0;
-      cpl_ctx_reg   <= {CW{1'b0}};
+      cpl_state_reg     <= CS_IDLE;
+      cpl_state_inv_reg <= ~CS_IDLE;
+      cpl_ring_reg      <= {RW{1'b0}};
+      cpl_write_reg     <= 1'b0;
+      cpl_err_reg       <= 1'b0;
+      cpl_ctx_reg       <= {CW{1'b0}};
     end else begin
-      case (cpl_state_reg)
-        CS_IDLE: begin
-          if (cpl_pick) begin
-            cpl_ring_reg  <= cpl_grant_id;
-            cpl_state_reg <= CS_LOAD;
+      cpl_state_reg     <= cpl_state_next;
+      cpl_state_inv_reg <= ~cpl_state_next;
+
+      if (cpl_state_bad) begin
+        cpl_write_reg <= 1'b1;
+        cpl_err_reg   <= 1'b1;
+        cpl_ctx_reg   <= ring_ctx[cpl_ring_reg*CW+:CW];
+      end else begin
+        case (cpl_state_reg)
+          CS_IDLE: begin
+            if (cpl_pick) begin
+              cpl_ring_reg <= cpl_grant_id;
+            end
           end
-        end
-        CS_LOAD: begin
-          cpl_write_reg <= ~ring_drop[cpl_ring_reg];
-          cpl_err_reg   <= 1'b0;
-          cpl_ctx_reg   <= ring_ctx[cpl_ring_reg*CW+:CW];
-          cpl_state_reg <= ring_drop[cpl_ring_reg] ? CS_FIN : CS_ADDR;
-        end
-        CS_ADDR: cpl_state_reg <= CS_REQ;
-        CS_REQ: begin
-          if (cpl_req_ready) begin
-            cpl_state_reg <= CS_WAIT;
+          CS_LOAD: begin
+            cpl_write_reg <= ~ring_drop[cpl_ring_reg];
+            cpl_err_reg   <= cpl_tail_bad;
+            cpl_ctx_reg   <= ring_ctx[cpl_ring_reg*CW+:CW];
           end
-        end
-        CS_WAIT: begin
-          if (cpl_rsp_valid) begin
-            cpl_err_reg   <= cpl_rsp_err;
-            cpl_state_reg <= CS_FIN;
+          CS_WAIT: begin
+            if (cpl_rsp_valid) begin
+              cpl_err_reg <= cpl_rsp_err;
+            end
           end
-        end
-        CS_FIN:  cpl_state_reg <= CS_IDLE;
-        default: cpl_state_reg <= CS_IDLE;
-      endcase
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -424,6 +464,7 @@ module ozp_ring_mgr (
       reg  [   2:0] state_next;
       reg  [PW-1:0] sq_head_reg;
       reg  [PW-1:0] cq_tail_reg;
+      reg           cq_tail_parity_reg;
       reg           halted_reg;
       reg           stop_reg;  // abort or reset pending on the job in flight
       reg           drop_reg;  // reset pending, write no record
@@ -505,17 +546,18 @@ module ozp_ring_mgr (
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          state_reg      <= RS_IDLE;
-          sq_head_reg    <= {PW{1'b0}};
-          cq_tail_reg    <= {PW{1'b0}};
-          halted_reg     <= 1'b0;
-          stop_reg       <= 1'b0;
-          drop_reg       <= 1'b0;
-          abort_sent_reg <= 1'b0;
-          ctx_reg        <= {CW{1'b0}};
-          status_reg     <= 8'd0;
-          retried_reg    <= 1'b0;
-          cycles_reg     <= {YW{1'b0}};
+          state_reg          <= RS_IDLE;
+          sq_head_reg        <= {PW{1'b0}};
+          cq_tail_reg        <= {PW{1'b0}};
+          cq_tail_parity_reg <= 1'b0;
+          halted_reg         <= 1'b0;
+          stop_reg           <= 1'b0;
+          drop_reg           <= 1'b0;
+          abort_sent_reg     <= 1'b0;
+          ctx_reg            <= {CW{1'b0}};
+          status_reg         <= 8'd0;
+          retried_reg        <= 1'b0;
+          cycles_reg         <= {YW{1'b0}};
         end else begin
           state_reg <= state_next;
 
@@ -536,7 +578,8 @@ module ozp_ring_mgr (
           if (state_reg == RS_CLEAR) begin
             sq_head_reg <= {PW{1'b0}};
             cq_tail_reg <= {PW{1'b0}};
-            halted_reg  <= 1'b0;
+            cq_tail_parity_reg <= 1'b0;
+            halted_reg <= 1'b0;
           end else begin
             if (fetch_done[r]) begin
               sq_head_reg <= sq_head_inc;
@@ -546,6 +589,7 @@ module ozp_ring_mgr (
                 halted_reg <= 1'b1;
               end else begin
                 cq_tail_reg <= cq_tail_inc;
+                cq_tail_parity_reg <= ^cq_tail_inc;
               end
             end
           end
@@ -588,6 +632,7 @@ module ozp_ring_mgr (
       assign ring_retried[r]        = retried_reg;
       assign ring_cycles[r*YW+:YW]  = cycles_reg;
       assign ring_drop[r]           = drop_reg;
+      assign ring_tail_bad[r]       = (^cq_tail_reg) ^ cq_tail_parity_reg;
       assign ring_stop[r]           = stop_now;
       assign ring_sq_head[r*PW+:PW] = sq_head_reg;
       assign ring_cq_tail[r*PW+:PW] = cq_tail_reg;
