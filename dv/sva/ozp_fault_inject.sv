@@ -1036,7 +1036,8 @@ module ozp_fault_inject #(
   //  index  register                                           width
   //  90     u_ring_mgr.cpl_state_reg                            3    completion engine state
   //  91     u_ring_mgr.g_ring[0].cq_tail_reg                    12   completion tail of ring 0
-  //         Both are polled with cpl_state_reg in bits 0 to 2 of the low word,
+  //  92     u_ring_mgr.g_ring[0].drop_reg                       1    ring 0 reset pending
+  //         All three are polled with cpl_state_reg in bits 0 to 2 of the low word,
   //         cpl_ring_reg in bits 8 to 10, the state of ring 0 in bits 16 to 18
   //         and cq_tail_reg of ring 0 in bits 32 to 43.
   import "DPI-C" function int ozp_fault_ring_armed();
@@ -1047,13 +1048,14 @@ module ozp_fault_inject #(
   );
   localparam RING_CPL_STATE = 90;
   localparam RING_CQ_TAIL = 91;
+  localparam RING_DROP = 92;
   int     ring_point;
   longint ring_lo;
   longint ring_mask;
 
   always @(negedge clk) begin
     ring_point = ozp_fault_ring_armed();
-    if (ring_point == RING_CPL_STATE || ring_point == RING_CQ_TAIL) begin
+    if (ring_point >= RING_CPL_STATE && ring_point <= RING_DROP) begin
       ring_lo = 0;
       ring_lo[0+:3] = ozp_pka.u_ring_mgr.cpl_state_reg;
       ring_lo[8+:3] = ozp_pka.u_ring_mgr.cpl_ring_reg;
@@ -1068,6 +1070,10 @@ module ozp_fault_inject #(
         force ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg =
             ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg ^ ring_mask[`OZP_PTR_W-1:0];
         release ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
+      end
+      if (ring_mask != 0 && ring_point == RING_DROP) begin
+        force ozp_pka.u_ring_mgr.g_ring[0].drop_reg = ~ozp_pka.u_ring_mgr.g_ring[0].drop_reg;
+        release ozp_pka.u_ring_mgr.g_ring[0].drop_reg;
       end
     end
   end

@@ -23,6 +23,7 @@ const uint32_t kIntErrRing0 = 1u << 8;
 enum RingPoint : int {
   P_CPL_STATE = 90,
   P_CQ_TAIL = 91,
+  P_DROP = 92,
 };
 
 // Completion engine and ring states as the RTL numbers them
@@ -106,7 +107,8 @@ Descriptor modexp(Bench& bench, uint64_t& next, unsigned s, uint32_t tag) {
 // One job runs on ring 0 and a single register of the completion path is
 // flipped once. Point 90 flips `mask` into cpl_state_reg at the first cycle in
 // state `from` while ring 0 is in state `ring`. Point 91 flips `mask` into
-// cq_tail_reg of ring 0 in the cycle its record is picked. With expect=halt
+// cq_tail_reg of ring 0 in the cycle its record is picked. Point 92 sets
+// drop_reg of ring 0 at the first cycle in state `ring`. With expect=halt
 // the record must not be written, ring 0 must halt with ERR set and CQ_TAIL
 // unchanged, and after CMD.RESET and ENABLE the ring must run a second job.
 // With expect=clean the job completes as the model says.
@@ -140,6 +142,7 @@ unsigned test_ring_flip(const Case& c) {
     const RingView view(value);
     bool hit = false;
     if (point == P_CPL_STATE) hit = view.cpl_state == from && view.ring_state == ring_state;
+    else if (point == P_DROP) hit = view.ring_state == ring_state;
     else hit = view.cpl_state == CS_IDLE && view.ring_state == RS_CPL;
     if (!hit) return;
     low = mask;
@@ -168,7 +171,7 @@ unsigned test_ring_flip(const Case& c) {
   printf("    ring 0 STATUS %s, CQ_TAIL %u, INT_STATUS %s\n", hex(status).c_str(), tail, hex(int_status).c_str());
   if ((status & 3) != 2) bench.fail("ring 0 STATUS " + hex(status) + ", expected HALTED and not BUSY");
   if (!(int_status & kIntErrRing0)) bench.fail("INT_STATUS " + hex(int_status) + " without ERR of ring 0");
-  if (point == P_CPL_STATE && tail != tail_before)
+  if (point != P_CQ_TAIL && tail != tail_before)
     bench.fail("CQ_TAIL " + std::to_string(tail) + ", expected " + std::to_string(tail_before));
   bench.clear_interrupts();
 
