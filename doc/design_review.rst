@@ -284,9 +284,10 @@ Control-state flips
 ===================
 
 A single-bit flip of a ring manager register could write a completion record
-outside the completion ring or stop the completion engine. We now check the
-state and the pointer that form the record's address before its AW is issued.
-The cases flip one register once, on a MODEXP of two words on ring 0.
+outside the completion ring, lose it, or stop the completion engine. We now
+check the engine state, the completion tail and the pending reset, which decide
+where the record goes and whether it is written, before its AW is issued. The
+cases flip one register once, on a MODEXP of two words on ring 0.
 
 .. list-table::
    :header-rows: 1
@@ -308,3 +309,7 @@ The cases flip one register once, on a MODEXP of two words on ring 0.
      - high
      - A parity bit per ring over CQ_TAIL is checked when the record is loaded. A mismatch halts the ring with ERR and writes nothing.
      - ``fault_ring_cq_tail``
+   * - A set ``drop_reg`` while a job runs drops its record and clears the ring as for CMD.RESET, so the completion is lost without an error and the ring's pointers return to 0.
+     - high
+     - A ring reset always sets ``stop_reg`` with ``drop_reg``. A drop without a stop is checked when the record is loaded and halts the ring with ERR instead of clearing it.
+     - ``fault_ring_drop``

@@ -369,8 +369,9 @@ error on a completion write halts the ring (STATUS.HALTED), sets its ERR bit,
 and does not advance CQ_TAIL. A halted ring fetches nothing until CMD.RESET.
 
 The completion engine keeps an inverted copy of its state, and every ring keeps
-a parity bit over CQ_TAIL. Both are checked before a completion AW is issued.
-When either check fails, the record is not written and the ring that waits for
+a parity bit over CQ_TAIL. Both are checked before a completion AW is issued,
+and so is the ring's pending reset, which must never be set without its pending
+stop. When a check fails, the record is not written and the ring that waits for
 it ends the same way as after a bus error on a completion write: STATUS.HALTED
 and the ERR bit are set, and CQ_TAIL is not advanced. The job's context is
 released, so software sees the job as lost and recovers with CMD.RESET. When the

@@ -121,7 +121,7 @@ module ozp_ring_mgr (
   wire [NR-1:0]    ring_eligible;
   wire [NR-1:0]    ring_abort_need;
   wire [NR-1:0]    ring_cpl_pending;
-  wire [NR-1:0]    ring_tail_bad;
+  wire [NR-1:0]    ring_bad;
   wire [NR-1:0]    ring_command;
 
   assign ring_command = ring_abort | ring_reset;
@@ -320,11 +320,11 @@ module ozp_ring_mgr (
   wire [         NR-1:0] cpl_ring;
   wire [         NR-1:0] cpl_finish;
   wire                   cpl_state_bad;
-  wire                   cpl_tail_bad;
+  wire                   cpl_ring_bad;
   wire                   cpl_held;
 
   assign cpl_state_bad  = |(cpl_state_reg ^ ~cpl_state_inv_reg);
-  assign cpl_tail_bad   = ring_tail_bad[cpl_ring_reg];
+  assign cpl_ring_bad   = ring_bad[cpl_ring_reg];
   assign cpl_held       = ring_cpl_pending[cpl_ring_reg];
   assign cpl_pick       = (cpl_state_reg == CS_IDLE) & ~cpl_state_bad & (|ring_cpl_pending);
   assign cpl_ring       = {{(NR - 1) {1'b0}}, 1'b1} << cpl_ring_reg;
@@ -360,7 +360,7 @@ module ozp_ring_mgr (
           cpl_state_next = CS_LOAD;
         end
       end
-      CS_LOAD: cpl_state_next = (ring_drop[cpl_ring_reg] | cpl_tail_bad) ? CS_FIN : CS_ADDR;
+      CS_LOAD: cpl_state_next = (ring_drop[cpl_ring_reg] | cpl_ring_bad) ? CS_FIN : CS_ADDR;
       CS_ADDR: cpl_state_next = CS_REQ;
       CS_REQ: begin
         if (cpl_req_ready) begin
@@ -408,7 +408,7 @@ module ozp_ring_mgr (
           end
           CS_LOAD: begin
             cpl_write_reg <= ~ring_drop[cpl_ring_reg];
-            cpl_err_reg   <= cpl_tail_bad;
+            cpl_err_reg   <= cpl_ring_bad;
             cpl_ctx_reg   <= ring_ctx[cpl_ring_reg*CW+:CW];
           end
           CS_WAIT: begin
@@ -485,6 +485,9 @@ module ozp_ring_mgr (
       wire          cq_room;
       wire          stop_now;
       wire          drop_now;
+      wire          drop_valid;
+      wire          drop_bad;
+      wire          tail_bad;
       wire          done_race;
       wire          to_rest;
 
@@ -498,6 +501,11 @@ module ozp_ring_mgr (
       assign cq_room = |((cq_tail_inc ^ cq_head) & cq_mask);
       assign stop_now = stop_reg | ring_command[r];
       assign drop_now = drop_reg | ring_reset[r];
+      // A ring reset sets stop_reg together with drop_reg. A drop without a
+      // stop is taken as a flipped bit, so the ring halts instead of clearing.
+      assign drop_valid = drop_reg & stop_reg;
+      assign drop_bad = drop_reg & ~stop_reg;
+      assign tail_bad = (^cq_tail_reg) ^ cq_tail_parity_reg;
       assign done_race   = (done_valid & (done_ctx == ctx_reg)) | (done_valid_reg & (done_ctx_reg == ctx_reg));
 
       assign ring_eligible[r] = cfg_enable & ring_enable[r] & ~halted_reg & ~ring_command[r] &
@@ -532,7 +540,7 @@ module ozp_ring_mgr (
           end
           RS_CPL: begin
             if (cpl_finish[r]) begin
-              state_next = drop_now ? RS_CLEAR : RS_IDLE;
+              state_next = (drop_valid | ring_reset[r]) ? RS_CLEAR : RS_IDLE;
             end
           end
           RS_CLEAR: begin
@@ -631,8 +639,8 @@ module ozp_ring_mgr (
       assign ring_status[r*8+:8]    = status_reg;
       assign ring_retried[r]        = retried_reg;
       assign ring_cycles[r*YW+:YW]  = cycles_reg;
-      assign ring_drop[r]           = drop_reg;
-      assign ring_tail_bad[r]       = (^cq_tail_reg) ^ cq_tail_parity_reg;
+      assign ring_drop[r]           = drop_valid;
+      assign ring_bad[r]            = tail_bad | drop_bad;
       assign ring_stop[r]           = stop_now;
       assign ring_sq_head[r*PW+:PW] = sq_head_reg;
       assign ring_cq_tail[r*PW+:PW] = cq_tail_reg;

@@ -405,7 +405,7 @@ module ozp_ring_live (
       assert ((fetch_state != FS_JOB) || (desc_ring_reg == fetch_ring));
       assert (cpl_out_reg == (cpl_state == CS_WAIT));
       assert (u_dut.cpl_state_inv_reg == ~cpl_state);
-      assert (u_dut.ring_tail_bad[USED-1:0] == {USED{1'b0}});
+      assert (u_dut.ring_bad[USED-1:0] == {USED{1'b0}});
       assert ((state[0] == RS_IDLE) || (state[1] == RS_IDLE) || (state[0] == RS_CLEAR) ||
               (state[1] == RS_CLEAR) || (ring_ctx[0] != ring_ctx[1]));
       for (h = 0; h < USED; h = h + 1) begin
