@@ -333,3 +333,37 @@ fault was found.
      - low
      - None needed for correctness. The saving holds only with a free slot, which the architecture note states. The busy-share figure is measured again.
      - ``crt_rings_2048_same``
+
+Control-state flips
+===================
+
+A single-bit flip of a ring manager register could write a completion record
+outside the completion ring, lose it, or stop the completion engine. We now
+check the engine state, the completion tail and the pending reset, which decide
+where the record goes and whether it is written, before its AW is issued. The
+cases flip one register once, on a MODEXP of two words on ring 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``cpl_state_reg`` moved from LOAD to REQ issues a completion AW with the address of an earlier record, or an unset one, outside the completion slot.
+     - high
+     - An inverted copy of the state is compared every cycle. A mismatch gates the AW request and ends the waiting ring's record as a completion write error, so the ring halts with ERR and nothing is written.
+     - ``fault_ring_cpl_load``
+   * - ``cpl_state_reg`` moved from IDLE to WAIT while a job runs leaves the engine waiting for a response that never comes. The job's result is written and its completion never is.
+     - high
+     - The same copy. With no ring waiting for a record, the engine returns to idle and the job completes normally.
+     - ``fault_ring_cpl_idle``
+   * - A flipped bit of ``cq_tail_reg`` places the record outside the completion ring.
+     - high
+     - A parity bit per ring over CQ_TAIL is checked when the record is loaded. A mismatch halts the ring with ERR and writes nothing.
+     - ``fault_ring_cq_tail``
+   * - A set ``drop_reg`` while a job runs drops its record and clears the ring as for CMD.RESET, so the completion is lost without an error and the ring's pointers return to 0.
+     - high
+     - A ring reset always sets ``stop_reg`` with ``drop_reg``. A drop without a stop is checked when the record is loaded and halts the ring with ERR instead of clearing it.
+     - ``fault_ring_drop``

@@ -372,6 +372,16 @@ as a bus error on that read, and a completion record whose address fails its
 parity check is written with WSTRB zero and handled as a completion write
 error.
 
+The completion engine keeps an inverted copy of its state, and every ring keeps
+a parity bit over CQ_TAIL. Both are checked before a completion AW is issued,
+and so is the ring's pending reset, which must never be set without its pending
+stop. When a check fails, the record is not written and the ring that waits for
+it ends the same way as after a bus error on a completion write: STATUS.HALTED
+and the ERR bit are set, and CQ_TAIL is not advanced. The job's context is
+released, so software sees the job as lost and recovers with CMD.RESET. When the
+state check fails while no ring waits for a record, the engine returns to idle
+and nothing is halted.
+
 Descriptor
 ==========
 
