@@ -1030,6 +1030,93 @@ module ozp_fault_inject #(
     ozp_fault_unit_count(1 + bank_index, nonzero, first);
   endtask
 
+  // POINTS 88 AND 89
+  //  index  register                                           width
+  //  88     u_fault_mgr.g_ctx[i].u_ctx.abort_pending_reg       1    held abort of context i
+  //  89     u_fault_mgr.g_ctx[i].u_ctx.scrub_req_reg           1    scrub request of context i
+  //         Context i comes from the mask's high word. Both are polled with
+  //         context i's job state in bits 8i to 8i + 2 and its pool state in
+  //         bits 8i + 4 and 8i + 5 of the low word.
+  import "DPI-C" function int ozp_fault_fm_armed();
+  import "DPI-C" function void ozp_fault_fm_poll(
+    input  int     point,
+    input  longint value_lo,
+    output longint mask_lo,
+    output longint mask_hi
+  );
+
+  localparam FM_ABORT_PENDING = 88;
+  localparam FM_SCRUB_REQ = 89;
+
+  int     fm_point;
+  longint fm_value;
+  longint fm_mask_lo;
+  longint fm_mask_hi;
+
+  always @(negedge clk) begin
+    fm_point = ozp_fault_fm_armed();
+    if (fm_point == FM_ABORT_PENDING || fm_point == FM_SCRUB_REQ) begin
+      fm_value = 0;
+      fm_value[0+:3]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg;
+      fm_value[4+:2]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg;
+      fm_value[8+:3]  = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg;
+      fm_value[12+:2] = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg;
+      fm_value[16+:3] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg;
+      fm_value[20+:2] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg;
+      fm_value[24+:3] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
+      fm_value[28+:2] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg;
+      ozp_fault_fm_poll(fm_point, fm_value, fm_mask_lo, fm_mask_hi);
+      if (fm_mask_lo[0]) begin
+        if (fm_point == FM_ABORT_PENDING) abort_pending_flip(int'(fm_mask_hi));
+        else scrub_req_flip(int'(fm_mask_hi));
+      end
+    end
+  end
+
+  // HELD ABORT FLIPS
+  task automatic abort_pending_flip(input int ctx_index);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg;
+      end
+      1: begin
+        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg;
+      end
+      2: begin
+        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg;
+      end
+      default: begin
+        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg;
+      end
+    endcase
+  endtask
+
+  // SCRUB REQUEST FLIPS
+  task automatic scrub_req_flip(input int ctx_index);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg;
+      end
+      1: begin
+        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg;
+      end
+      2: begin
+        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg;
+      end
+      default: begin
+        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg;
+      end
+    endcase
+  endtask
+
 endmodule
 
 

@@ -6,6 +6,7 @@
 
 void register_fault_tests();
 void register_alu_fault_tests();
+void register_fm_fault_tests();
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -44,5 +45,6 @@ int main(int argc, char** argv) {
   register_top_tests();
   register_fault_tests();
   register_alu_fault_tests();
+  register_fm_fault_tests();
   return run_cases(cases, only, stop_on_failure, known);
 }
