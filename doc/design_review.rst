@@ -279,3 +279,32 @@ case. The arm window was found while the RTL was written.
      - none
      - None needed. The hold and the shifted row end in the same cycle. The ring checker asserts that a chained row replaces only result beats.
      - ``a_chain_no_clash`` in every array run, ``busy_interleaved_17`` and ``busy_interleaved_33``
+
+Control-state flips
+===================
+
+A control-state fault campaign flips single bits of the sequencer, DMA, ring
+manager and fault manager registers. The rows below are the fault manager's
+escapes from it. Each case fails on the fault manager without the copies and
+passes with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``abort_pending_reg`` of a context flips to 1 while its job runs. The job ends ABORTED with no CMD.ABORT, and a valid job is lost.
+     - high
+     - The held abort is kept twice and acts only when both copies are set. A disagreement of the copies while the context holds a job fails the attempt as a watchdog detection, so the job is retried.
+     - ``fault_fm_abort_flip``, ``fault_fm_abort_idle``
+   * - Bit 2 of ``job_reg`` flips while the job runs, which moves RUN to RETRY. The context waits for a ``wd_start`` that never comes, and the job never completes.
+     - high
+     - The job state is kept twice, with a parity bit on the first copy. The parity picks the intact copy, so the state keeps its step, and the disagreement fails the attempt as a watchdog detection. Values 6 and 7 stop the job.
+     - ``fault_fm_job_flip``
+   * - ``scrub_req_reg`` of a context flips to 1 during the job's loads. The store wipes the job's operands, and the retry reads the wiped store and completes BAD_SIZE with RETRIED, so a valid job fails with an argument status.
+     - high
+     - The scrub request is kept twice and reaches the store only when both copies are set. A disagreement while the context holds a job fails the attempt, whose retry finds its operands intact. A request lost to a flip is raised again.
+     - ``fault_fm_scrub_flip``

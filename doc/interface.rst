@@ -639,7 +639,7 @@ Status codes
      - Uncorrectable store or staging error in both attempts, or an uncorrectable staged word after release
    * - 12
      - FAULT_WATCHDOG
-     - Watchdog expired in both attempts
+     - Watchdog expired, or the fault manager's control copies disagreed, in both attempts
    * - 13
      - ABORTED
      - Ended by CMD.ABORT
@@ -708,6 +708,16 @@ FAULT. The watchdog does not count while the context is stopped. CNT_ECC_UNC is
 the exception to all of this, since it counts every store read and staged word
 with a double-bit error and every store access to a context while it is
 scrubbed.
+
+The fault manager keeps two copies of each context's job state, held abort and
+scrub request, with a parity bit on the first copy of the job state. A single
+flip in them never aborts a job, never scrubs a context that holds a job and
+never stops the job state from advancing. When the copies of a context that
+holds a job disagree, the attempt fails as a watchdog detection. It counts in
+CNT_WDOG, sets FAULT and is retried, and a second failure ends the job with
+FAULT_WATCHDOG. Note that a flip that clears one copy of a held abort drops
+that abort, so the job is retried and completes with its own result and
+RETRIED instead of ABORTED.
 
 The residue class includes every row and beat check of the array: the row count
 of a product, the beat counts at the wrap FIFO's entry and at element 0, and the

@@ -61,12 +61,17 @@ module ozp_fault_ctx (
   reg  [POOL_W-1:0] pool_reg;
   reg  [POOL_W-1:0] pool_next;
   reg               scrub_req_reg;
+  reg               scrub_copy_reg;
   reg  [ JOB_W-1:0] job_reg;
+  reg  [ JOB_W-1:0] job_copy_reg;
+  reg               job_parity_reg;  // parity of job_reg
   reg  [ JOB_W-1:0] job_next;
   reg  [       7:0] status_reg;
   reg  [       7:0] status_next;
   reg               stop_seen_reg;  // stop visible to the sequencer
   reg               abort_pending_reg;
+  reg               abort_copy_reg;
+  reg               control_error_reg;  // control copies disagreed, held until the stop
   reg               granted_reg;
   reg               grant_reg;
   reg               end_reg;
@@ -78,6 +83,10 @@ module ozp_fault_ctx (
   reg               expired_reg;
   reg  [       5:0] ev_reg;
 
+  wire [ JOB_W-1:0] job_state;
+  wire              job_split;
+  wire              scrub_split;
+  wire              control_split;
   wire              running;
   wire              abort_hit;
   wire              fault_hit;
@@ -98,7 +107,10 @@ module ozp_fault_ctx (
     pool_next = pool_reg;
     case (pool_reg)
       POOL_DIRTY: pool_next = POOL_SCRUB;
-      POOL_SCRUB: if (scrub_done) pool_next = POOL_CLEAN;
+      POOL_SCRUB: begin
+        if (scrub_done) pool_next = POOL_CLEAN;
+        else if (scrub_split) pool_next = POOL_DIRTY;
+      end
       POOL_CLEAN: ;
       default:    if (release_ctx) pool_next = POOL_DIRTY;
     endcase
@@ -107,23 +119,47 @@ module ozp_fault_ctx (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pool_reg      <= POOL_DIRTY;
-      scrub_req_reg <= 1'b0;
+      pool_reg       <= POOL_DIRTY;
+      scrub_req_reg  <= 1'b0;
+      scrub_copy_reg <= 1'b0;
     end else begin
-      pool_reg      <= pool_next;
-      scrub_req_reg <= (pool_reg == POOL_DIRTY);
+      pool_reg       <= pool_next;
+      scrub_req_reg  <= (pool_reg == POOL_DIRTY);
+      scrub_copy_reg <= (pool_reg == POOL_DIRTY);
     end
   end
 
+  // The request needs both copies, so a flip of one cannot wipe a busy
+  // context. A request lost to a flip is raised again from POOL_DIRTY.
+  assign scrub_split = scrub_req_reg ^ scrub_copy_reg;
   assign clean = (pool_reg == POOL_CLEAN);
-  assign scrub_req = scrub_req_reg;
+  assign scrub_req = scrub_req_reg && scrub_copy_reg;
+
+  // CONTROL COPIES
+  // The job state is kept twice, with a parity bit on the first copy. The
+  // parity picks the copy that a single flip left intact, so the state never
+  // hangs or skips a step. Any disagreement of the copies while the context
+  // is busy fails the attempt as a watchdog detection.
+  assign job_state = ((^job_reg) == job_parity_reg) ? job_reg : job_copy_reg;
+  assign job_split = ((^job_reg) != job_parity_reg) || (job_reg != job_copy_reg);
+  assign control_split = job_split || scrub_split || (abort_pending_reg ^ abort_copy_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      control_error_reg <= 1'b0;
+    end else if (release_ctx || (job_state == JOB_STOP)) begin
+      control_error_reg <= 1'b0;
+    end else if (control_split && (pool_reg == POOL_BUSY)) begin
+      control_error_reg <= 1'b1;
+    end
+  end
 
   // DETECTIONS
   // A detection in the cycle of st_released is dropped, because the DMA has
   // already sampled ctx_drop low for that AW.
-  assign running = (job_reg == JOB_RUN) && !st_released;
-  assign abort_hit = abort_job || abort_pending_reg;
-  assign fault_hit = det_ecc || det_range || det_residue || det_verify || expired_reg;
+  assign running = (job_state == JOB_RUN) && !st_released;
+  assign abort_hit = abort_job || (abort_pending_reg && abort_copy_reg);
+  assign fault_hit = det_ecc || det_range || det_residue || det_verify || expired_reg || control_error_reg;
   assign any_hit = abort_hit || fault_hit;
   assign drain_ok = stop_seen_reg && seq_drained && !dma_busy;
 
@@ -131,8 +167,8 @@ module ozp_fault_ctx (
   // burst, so the job ends FAULT_ECC once the burst is over. A stop without a
   // recorded cause is taken as a watchdog detection, so OK comes only from the
   // release path.
-  assign late_hit = (job_reg == JOB_OUT) && det_stage;
-  assign orphan = (job_reg == JOB_STOP) && (status_reg == `OZP_ST_OK);
+  assign late_hit = (job_state == JOB_OUT) && det_stage;
+  assign orphan = (job_state == JOB_STOP) && (status_reg == `OZP_ST_OK);
 
   // A fault in the first attempt restarts the job. An abort ends it at once.
   assign fault_status = (status_reg >= `OZP_ST_FAULT_RESIDUE) &&
@@ -141,11 +177,11 @@ module ozp_fault_ctx (
 
   // JOB
   always @(*) begin
-    job_next    = job_reg;
+    job_next    = job_state;
     status_next = status_reg;
-    case (job_reg)
+    case (job_state)
       JOB_IDLE, JOB_RETRY: begin
-        if ((job_reg == JOB_RETRY) && abort_hit) begin
+        if ((job_state == JOB_RETRY) && abort_hit) begin
           job_next    = JOB_STOP;
           status_next = `OZP_ST_ABORTED;
         end else if (wd_start) begin
@@ -179,7 +215,8 @@ module ozp_fault_ctx (
         if (restart) job_next = JOB_RETRY;
         else if (drain_ok) job_next = JOB_END;
       end
-      default: ;
+      JOB_END: ;
+      default: job_next = JOB_STOP;
     endcase
     if (release_ctx) job_next = JOB_IDLE;
   end
@@ -187,42 +224,49 @@ module ozp_fault_ctx (
   always @(posedge clk) begin
     if (!rst_n) begin
       job_reg           <= JOB_IDLE;
+      job_copy_reg      <= JOB_IDLE;
+      job_parity_reg    <= 1'b0;
       status_reg        <= `OZP_ST_OK;
       stop_seen_reg     <= 1'b0;
       abort_pending_reg <= 1'b0;
+      abort_copy_reg    <= 1'b0;
       end_reg           <= 1'b0;
       retry_reg         <= 1'b0;
       second_reg        <= 1'b0;
       late_reg          <= 1'b0;
     end else begin
-      job_reg       <= job_next;
-      status_reg    <= status_next;
-      stop_seen_reg <= (job_reg == JOB_STOP) && (job_next == JOB_STOP);
-      end_reg       <= (job_reg == JOB_STOP) && drain_ok && !restart && !release_ctx;
-      retry_reg     <= (job_reg == JOB_STOP) && restart && !release_ctx;
+      job_reg        <= job_next;
+      job_copy_reg   <= job_next;
+      job_parity_reg <= ^job_next;
+      status_reg     <= status_next;
+      stop_seen_reg  <= (job_state == JOB_STOP) && (job_next == JOB_STOP);
+      end_reg        <= (job_state == JOB_STOP) && drain_ok && !restart && !release_ctx;
+      retry_reg      <= (job_state == JOB_STOP) && restart && !release_ctx;
 
-      if (release_ctx || (job_reg == JOB_IDLE)) begin
+      if (release_ctx || (job_state == JOB_IDLE)) begin
         second_reg <= 1'b0;
-      end else if ((job_reg == JOB_STOP) && restart) begin
+      end else if ((job_state == JOB_STOP) && restart) begin
         second_reg <= 1'b1;
       end
 
-      if (release_ctx || (job_reg == JOB_IDLE)) begin
+      if (release_ctx || (job_state == JOB_IDLE)) begin
         late_reg <= 1'b0;
       end else if (late_hit) begin
         late_reg <= 1'b1;
       end
 
       // An abort before the sequencer has started the job is held until wd_start.
-      if (release_ctx || (job_reg != JOB_IDLE)) begin
+      if (release_ctx || (job_state != JOB_IDLE)) begin
         abort_pending_reg <= 1'b0;
+        abort_copy_reg    <= 1'b0;
       end else if (abort_job && (pool_reg == POOL_BUSY)) begin
         abort_pending_reg <= 1'b1;
+        abort_copy_reg    <= 1'b1;
       end
     end
   end
 
-  assign stop       = (job_reg == JOB_STOP);
+  assign stop       = (job_state == JOB_STOP);
   assign retry      = retry_reg;
   assign end_job    = end_reg;
   assign end_status = status_reg;
@@ -234,7 +278,7 @@ module ozp_fault_ctx (
       granted_reg <= 1'b0;
     end else begin
       grant_reg <= running && !any_hit && rel_req && !granted_reg;
-      if ((job_reg == JOB_IDLE) || (job_reg == JOB_RETRY)) begin
+      if ((job_state == JOB_IDLE) || (job_state == JOB_RETRY)) begin
         granted_reg <= 1'b0;
       end else if (running && !any_hit && rel_req) begin
         granted_reg <= 1'b1;
@@ -255,18 +299,18 @@ module ozp_fault_ctx (
       bound_reg   <= 32'd0;
       expired_reg <= 1'b0;
     end else begin
-      if (wd_start && ((job_reg == JOB_IDLE) || (job_reg == JOB_RETRY))) begin
+      if (wd_start && ((job_state == JOB_IDLE) || (job_state == JOB_RETRY))) begin
         count_reg <= 32'd0;
         bound_reg <= start_sum[32] ? 32'hffff_ffff : start_sum[31:0];
       end else begin
-        if ((job_reg == JOB_RUN) && wd_count_en && !expired_reg) begin
+        if ((job_state == JOB_RUN) && wd_count_en && !expired_reg) begin
           count_reg <= count_reg + 32'd1;
         end
         if (dma_burst) begin
           bound_reg <= bound_sum[32] ? 32'hffff_ffff : bound_sum[31:0];
         end
       end
-      expired_reg <= (job_reg == JOB_RUN) && (count_reg > bound_reg);
+      expired_reg <= (job_state == JOB_RUN) && (count_reg > bound_reg);
     end
   end
 
@@ -282,8 +326,8 @@ module ozp_fault_ctx (
       ev_reg[0] <= running && !det_ecc && !det_range && det_residue;
       ev_reg[1] <= running && !det_ecc && det_range;
       ev_reg[2] <= running && !det_ecc && !det_range && !det_residue && det_verify;
-      ev_reg[3] <= (running && !det_ecc && !det_range && !det_residue && !det_verify && expired_reg) ||
-          orphan;
+      ev_reg[3] <= (running && !det_ecc && !det_range && !det_residue && !det_verify &&
+                    (expired_reg || control_error_reg)) || orphan;
       ev_reg[4] <= (running && fault_hit) || late_hit || orphan;
       ev_reg[5] <= retry_reg;
     end

@@ -283,6 +283,11 @@ module ozp_fault_ctx_live #(
   always @(*) begin
     if (!init_reg && rst_n) begin
       assert (job <= JOB_RETRY);
+      assert (u_dut.job_copy_reg == job);
+      assert (u_dut.job_parity_reg == ^job);
+      assert (u_dut.abort_copy_reg == u_dut.abort_pending_reg);
+      assert (u_dut.scrub_copy_reg == u_dut.scrub_req_reg);
+      assert (!u_dut.control_error_reg);
       assert (owned_reg == (u_dut.pool_reg == POOL_BUSY));
       assert (!open_reg || owned_reg);
       assert (!u_dut.abort_pending_reg || (job == JOB_IDLE) || (job == JOB_RUN));
