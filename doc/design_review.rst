@@ -304,7 +304,7 @@ passes with them.
      - high
      - The job state is kept twice, with a parity bit on the first copy. The parity picks the intact copy, so the state keeps its step, and the disagreement fails the attempt as a watchdog detection. Values 6 and 7 stop the job.
      - ``fault_fm_job_flip``
-   * - ``scrub_req_reg`` of a context flips to 1 during the job's loads. The store wipes the job's operands, and the retry reads the wiped store and completes BAD_SIZE with RETRIED, so a valid job fails with an argument status.
+   * - ``scrub_req_reg`` of a context flips to 1 during the job's loads. The store wipes the job's operands, and the retry reads the wiped store and completes BAD_SIZE with RETRIED, so a valid job fails with an argument status. The same flip later in the job can release a wrong result with OK.
      - high
      - The scrub request is kept twice and reaches the store only when both copies are set. A disagreement while the context holds a job fails the attempt, whose retry finds its operands intact. A request lost to a flip is raised again.
-     - ``fault_fm_scrub_flip``
+     - ``fault_fm_scrub_flip``, ``fault_fm_scrub_run``

@@ -11,14 +11,13 @@
 namespace {
 
 using tb::finish;
-using tb::hex;
 
 const uint8_t kResultFill = 0x5a;
 
 // INJECTION POINTS
 enum FmPoint : int { P_ABORT_PENDING = 88, P_SCRUB_REQ = 89 };
 
-enum JobState : unsigned { JOB_IDLE = 0, JOB_RUN = 1 };
+enum JobState : unsigned { JOB_RUN = 1 };
 enum PoolState : unsigned { POOL_BUSY = 3 };
 
 struct FmHub {
