@@ -338,7 +338,8 @@ Control-state flips
 ===================
 
 A single-bit flip of a ring manager register could write a completion record
-outside the completion ring, lose it, or stop the completion engine. We now
+outside the completion ring, lose it, or stop the completion engine, and a flip
+of a fault manager register could abort, fail or hang a valid job. We now
 check the engine state, the completion tail and the pending reset, which decide
 where the record goes and whether it is written, before its AW is issued. The
 cases flip one register once, on a MODEXP of two words on ring 0.
@@ -367,3 +368,15 @@ cases flip one register once, on a MODEXP of two words on ring 0.
      - high
      - A ring reset always sets ``stop_reg`` with ``drop_reg``. A drop without a stop is checked when the record is loaded and halts the ring with ERR instead of clearing it.
      - ``fault_ring_drop``
+   * - ``abort_pending_reg`` of a context flips to 1 while its job runs. The job ends ABORTED with no CMD.ABORT, and a valid job is lost.
+     - high
+     - The held abort is kept twice and acts only when both copies are set. A disagreement of the copies while the context holds a job fails the attempt as a watchdog detection, so the job is retried.
+     - ``fault_fm_abort_flip``, ``fault_fm_abort_idle``
+   * - Bit 2 of ``job_reg`` flips while the job runs, which moves RUN to RETRY. The context waits for a ``wd_start`` that never comes, and the job never completes.
+     - high
+     - The job state is kept twice, with a parity bit on the first copy. The parity picks the intact copy, so the state keeps its step, and the disagreement fails the attempt as a watchdog detection. Values 6 and 7 stop the job.
+     - ``fault_fm_job_flip``
+   * - ``scrub_req_reg`` of a context flips to 1 during the job's loads. The store wipes the job's operands, and the retry reads the wiped store and completes BAD_SIZE with RETRIED, so a valid job fails with an argument status. The same flip later in the job can release a wrong result with OK.
+     - high
+     - The scrub request is kept twice and reaches the store only when both copies are set. A disagreement while the context holds a job fails the attempt, whose retry finds its operands intact. A request lost to a flip is raised again.
+     - ``fault_fm_scrub_flip``, ``fault_fm_scrub_run``
