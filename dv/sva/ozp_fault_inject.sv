@@ -1223,6 +1223,141 @@ module ozp_fault_inject #(
     ozp_fault_unit_count(1 + bank_index, nonzero, first);
   endtask
 
+  // POINTS 90 TO 94
+  // Ring manager registers, served through their own DPI calls.
+  //
+  //  index  register                                           width
+  //  90     u_ring_mgr.cpl_state_reg                            3    completion engine state
+  //  91     u_ring_mgr.g_ring[0].cq_tail_reg                    12   completion tail of ring 0
+  //  92     u_ring_mgr.g_ring[0].drop_reg                       1    ring 0 reset pending
+  //         All three are polled with cpl_state_reg in bits 0 to 2 of the low word,
+  //         cpl_ring_reg in bits 8 to 10, the state of ring 0 in bits 16 to 18
+  //         and cq_tail_reg of ring 0 in bits 32 to 43.
+  import "DPI-C" function int ozp_fault_ring_armed();
+  import "DPI-C" function void ozp_fault_ring_poll(
+    input  int     point,
+    input  longint value_lo,
+    output longint mask_lo
+  );
+  localparam RING_CPL_STATE = 90;
+  localparam RING_CQ_TAIL = 91;
+  localparam RING_DROP = 92;
+  int     ring_point;
+  longint ring_lo;
+  longint ring_mask;
+
+  always @(negedge clk) begin
+    ring_point = ozp_fault_ring_armed();
+    if (ring_point >= RING_CPL_STATE && ring_point <= RING_DROP) begin
+      ring_lo = 0;
+      ring_lo[0+:3] = ozp_pka.u_ring_mgr.cpl_state_reg;
+      ring_lo[8+:3] = ozp_pka.u_ring_mgr.cpl_ring_reg;
+      ring_lo[16+:3] = ozp_pka.u_ring_mgr.g_ring[0].state_reg;
+      ring_lo[32+:`OZP_PTR_W] = ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
+      ozp_fault_ring_poll(ring_point, ring_lo, ring_mask);
+      if (ring_mask != 0 && ring_point == RING_CPL_STATE) begin
+        force ozp_pka.u_ring_mgr.cpl_state_reg = ozp_pka.u_ring_mgr.cpl_state_reg ^ ring_mask[2:0];
+        release ozp_pka.u_ring_mgr.cpl_state_reg;
+      end
+      if (ring_mask != 0 && ring_point == RING_CQ_TAIL) begin
+        force ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg =
+            ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg ^ ring_mask[`OZP_PTR_W-1:0];
+        release ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
+      end
+      if (ring_mask != 0 && ring_point == RING_DROP) begin
+        force ozp_pka.u_ring_mgr.g_ring[0].drop_reg = ~ozp_pka.u_ring_mgr.g_ring[0].drop_reg;
+        release ozp_pka.u_ring_mgr.g_ring[0].drop_reg;
+      end
+    end
+  end
+
+  // POINTS 88 AND 89
+  //  index  register                                           width
+  //  88     u_fault_mgr.g_ctx[i].u_ctx.abort_pending_reg       1    held abort of context i
+  //  89     u_fault_mgr.g_ctx[i].u_ctx.scrub_req_reg           1    scrub request of context i
+  //         Context i comes from the mask's high word. Both are polled with
+  //         context i's job state in bits 8i to 8i + 2 and its pool state in
+  //         bits 8i + 4 and 8i + 5 of the low word.
+  import "DPI-C" function int ozp_fault_fm_armed();
+  import "DPI-C" function void ozp_fault_fm_poll(
+    input  int     point,
+    input  longint value_lo,
+    output longint mask_lo,
+    output longint mask_hi
+  );
+
+  localparam FM_ABORT_PENDING = 88;
+  localparam FM_SCRUB_REQ = 89;
+
+  int     fm_point;
+  longint fm_value;
+  longint fm_mask_lo;
+  longint fm_mask_hi;
+
+  always @(negedge clk) begin
+    fm_point = ozp_fault_fm_armed();
+    if (fm_point == FM_ABORT_PENDING || fm_point == FM_SCRUB_REQ) begin
+      fm_value = 0;
+      fm_value[0+:3]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg;
+      fm_value[4+:2]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg;
+      fm_value[8+:3]  = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg;
+      fm_value[12+:2] = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg;
+      fm_value[16+:3] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg;
+      fm_value[20+:2] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg;
+      fm_value[24+:3] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
+      fm_value[28+:2] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg;
+      ozp_fault_fm_poll(fm_point, fm_value, fm_mask_lo, fm_mask_hi);
+      if (fm_mask_lo[0]) begin
+        if (fm_point == FM_ABORT_PENDING) abort_pending_flip(int'(fm_mask_hi));
+        else scrub_req_flip(int'(fm_mask_hi));
+      end
+    end
+  end
+
+  // HELD ABORT FLIPS
+  task automatic abort_pending_flip(input int ctx_index);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg;
+      end
+      1: begin
+        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg;
+      end
+      2: begin
+        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg;
+      end
+      default: begin
+        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg;
+      end
+    endcase
+  endtask
+
+  // SCRUB REQUEST FLIPS
+  task automatic scrub_req_flip(input int ctx_index);
+    case (ctx_index)
+      0: begin
+        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg;
+      end
+      1: begin
+        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg;
+      end
+      2: begin
+        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg;
+      end
+      default: begin
+        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg;
+        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg;
+      end
+    endcase
+  endtask
+
   // TABLE, WINDOW AND ADDRESS POINTS
   // Points 60 to 69 act on context 0's first chain engine and on slot 0, and
   // their cases check that the job runs there. Every point is polled with the
@@ -1265,46 +1400,6 @@ module ozp_fault_inject #(
       end
       for (ctx = 0; ctx < NC; ctx = ctx + 1) begin
         if (fm_stop[ctx]) ozp_table_event(EV_STOP, ctx, 0, 0);
-
-  // POINTS 88 AND 89
-  //  index  register                                           width
-  //  88     u_fault_mgr.g_ctx[i].u_ctx.abort_pending_reg       1    held abort of context i
-  //  89     u_fault_mgr.g_ctx[i].u_ctx.scrub_req_reg           1    scrub request of context i
-  //         Context i comes from the mask's high word. Both are polled with
-  //         context i's job state in bits 8i to 8i + 2 and its pool state in
-  //         bits 8i + 4 and 8i + 5 of the low word.
-  import "DPI-C" function int ozp_fault_fm_armed();
-  import "DPI-C" function void ozp_fault_fm_poll(
-    input  int     point,
-    input  longint value_lo,
-    output longint mask_lo,
-    output longint mask_hi
-  );
-
-  localparam FM_ABORT_PENDING = 88;
-  localparam FM_SCRUB_REQ = 89;
-
-  int     fm_point;
-  longint fm_value;
-  longint fm_mask_lo;
-  longint fm_mask_hi;
-
-  always @(negedge clk) begin
-    fm_point = ozp_fault_fm_armed();
-    if (fm_point == FM_ABORT_PENDING || fm_point == FM_SCRUB_REQ) begin
-      fm_value = 0;
-      fm_value[0+:3]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.job_reg;
-      fm_value[4+:2]  = ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.pool_reg;
-      fm_value[8+:3]  = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.job_reg;
-      fm_value[12+:2] = ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.pool_reg;
-      fm_value[16+:3] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.job_reg;
-      fm_value[20+:2] = ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.pool_reg;
-      fm_value[24+:3] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.job_reg;
-      fm_value[28+:2] = ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.pool_reg;
-      ozp_fault_fm_poll(fm_point, fm_value, fm_mask_lo, fm_mask_hi);
-      if (fm_mask_lo[0]) begin
-        if (fm_point == FM_ABORT_PENDING) abort_pending_flip(int'(fm_mask_hi));
-        else scrub_req_flip(int'(fm_mask_hi));
       end
     end
   end
@@ -1393,98 +1488,9 @@ module ozp_fault_inject #(
           end
           default: ;
         endcase
-
-  // POINTS 90 TO 94
-  // Ring manager registers, served through their own DPI calls.
-  //
-  //  index  register                                           width
-  //  90     u_ring_mgr.cpl_state_reg                            3    completion engine state
-  //  91     u_ring_mgr.g_ring[0].cq_tail_reg                    12   completion tail of ring 0
-  //  92     u_ring_mgr.g_ring[0].drop_reg                       1    ring 0 reset pending
-  //         All three are polled with cpl_state_reg in bits 0 to 2 of the low word,
-  //         cpl_ring_reg in bits 8 to 10, the state of ring 0 in bits 16 to 18
-  //         and cq_tail_reg of ring 0 in bits 32 to 43.
-  import "DPI-C" function int ozp_fault_ring_armed();
-  import "DPI-C" function void ozp_fault_ring_poll(
-    input  int     point,
-    input  longint value_lo,
-    output longint mask_lo
-  );
-  localparam RING_CPL_STATE = 90;
-  localparam RING_CQ_TAIL = 91;
-  localparam RING_DROP = 92;
-  int     ring_point;
-  longint ring_lo;
-  longint ring_mask;
-
-  always @(negedge clk) begin
-    ring_point = ozp_fault_ring_armed();
-    if (ring_point >= RING_CPL_STATE && ring_point <= RING_DROP) begin
-      ring_lo = 0;
-      ring_lo[0+:3] = ozp_pka.u_ring_mgr.cpl_state_reg;
-      ring_lo[8+:3] = ozp_pka.u_ring_mgr.cpl_ring_reg;
-      ring_lo[16+:3] = ozp_pka.u_ring_mgr.g_ring[0].state_reg;
-      ring_lo[32+:`OZP_PTR_W] = ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
-      ozp_fault_ring_poll(ring_point, ring_lo, ring_mask);
-      if (ring_mask != 0 && ring_point == RING_CPL_STATE) begin
-        force ozp_pka.u_ring_mgr.cpl_state_reg = ozp_pka.u_ring_mgr.cpl_state_reg ^ ring_mask[2:0];
-        release ozp_pka.u_ring_mgr.cpl_state_reg;
-      end
-      if (ring_mask != 0 && ring_point == RING_CQ_TAIL) begin
-        force ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg =
-            ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg ^ ring_mask[`OZP_PTR_W-1:0];
-        release ozp_pka.u_ring_mgr.g_ring[0].cq_tail_reg;
-      end
-      if (ring_mask != 0 && ring_point == RING_DROP) begin
-        force ozp_pka.u_ring_mgr.g_ring[0].drop_reg = ~ozp_pka.u_ring_mgr.g_ring[0].drop_reg;
-        release ozp_pka.u_ring_mgr.g_ring[0].drop_reg;
       end
     end
   end
-
-  // HELD ABORT FLIPS
-  task automatic abort_pending_flip(input int ctx_index);
-    case (ctx_index)
-      0: begin
-        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.abort_pending_reg;
-      end
-      1: begin
-        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.abort_pending_reg;
-      end
-      2: begin
-        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.abort_pending_reg;
-      end
-      default: begin
-        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg = !ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.abort_pending_reg;
-      end
-    endcase
-  endtask
-
-  // SCRUB REQUEST FLIPS
-  task automatic scrub_req_flip(input int ctx_index);
-    case (ctx_index)
-      0: begin
-        force ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[0].u_ctx.scrub_req_reg;
-      end
-      1: begin
-        force ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[1].u_ctx.scrub_req_reg;
-      end
-      2: begin
-        force ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[2].u_ctx.scrub_req_reg;
-      end
-      default: begin
-        force ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg = !ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg;
-        release ozp_pka.u_fault_mgr.g_ctx[3].u_ctx.scrub_req_reg;
-      end
-    endcase
-  endtask
 
 endmodule
 
