@@ -925,6 +925,18 @@ as a low and a high 64-bit word, with the shift across the word boundary
 written out, because Verilator turns shifts of 128-bit vectors into slow
 wide-word calls. The gates are the same as for a 128-bit row.
 
+A minimal element has two 64 × 64 multipliers (a_i·b_j and
+q_i·n_j). The quotient q_i = (t_0 + a_i·b_0)·n' mod 2^64 must be known before
+q_i·n_0 is formed, and t_0 arrives from the element before two cycles behind
+its beat. Formed in the two named units, it would hold each row until its
+quotient is known, and the skew between rows, the first row of a chained
+product included, would exceed D = 4. The quotient unit and the two low-half
+units (s·n' and c·n' of the carry-save a_i·b_0) form q_i beside the column, and
+the quotient unit also forms q_i·n_0, so D stays 4 at the cost of area. In the
+whole-design synthesis of the RTL before this release's changes (`make synth`),
+the eight elements hold 849,846 of the array's 897,034 cells (94.7 %) and 78 %
+of the design's 1,090,433, about 106,200 cells each.
+
 .. list-table::
    :header-rows: 1
 

@@ -295,7 +295,7 @@ Injection points
    * - 0, 1
      - ``g_slot[i].u_slot.u_issue.pushed_rows_reg`` (row parameters pushed, 0 to L)
      - 7
-     - ``fault_row_count``
+     - ``fault_row_count``, ``fault_row_count_late``, ``fault_row_count_skip2``
    * - 2, 3
      - ``g_slot[i].u_slot.u_issue.rd_rows_reg``
      - 7
@@ -426,7 +426,10 @@ RETRIED, and CNT_RETRY counts it.
      - What is checked
    * - ``fault_row_count``
      - ``pushed_rows_reg`` of the job's slot flipped from 32 to 33 in a 2,048-bit MODEXP (w = 5)
-     - an array detection or a watchdog expiry, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle
+     - an array detection or a watchdog expiry, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle (listed as failing: the flip is masked where it now lands)
+   * - ``fault_row_count_late``, ``fault_row_count_skip2``
+     - the same flip 3,000 cycles later, and the same count flipped from 32 to 34
+     - as ``fault_row_count`` (``fault_row_count_skip2`` is listed as failing on the entry timer's assertion ``a_late_expired``)
    * - ``fault_last_row``
      - result-row flag set on the element that begins row 31 of a product, in the cycle after the row's first beat (the only cycle in which ``row1_reg`` names that row, and the flag is read for the row's later beats), so the row's later beats leave as result beats
      - as above

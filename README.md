@@ -44,13 +44,16 @@ the verification plan in `doc/test_plan.rst`. Software uses
 - Folding mode (FOLD) for MODEXP, MULTIEXP and MODMUL with N = 2^k − c, c below
   2^32, exactly three folds per product on the ALU, and FOLD_FORM for the moduli
   that the interface note excludes.
-- Argument checks in their specified order with distinct status codes, in a
-  time that does not depend on the operand values. A job's cycle count depends
+- Argument checks with distinct status codes, each started as soon as the
+  operands it reads have loaded, in a time that does not depend on the operand
+  values. A job that fails a check runs every check again, and a second run
+  that disagrees is a detection that is retried. A job's cycle count depends
   only on its opcode, sizes, window and flags.
 - Eight rings with two priority classes (applied at ring selection only), one
   job per ring in flight and four contexts, completion records,
   write-one-to-clear interrupts, per-ring abort and reset, halting on a
-  completion write error.
+  completion write error, and a read-only VERSION register (0x01C) with the
+  release (1.0) and the build's `NUM_PE`, contexts and rings.
 - AXI4 master with several read bursts in flight, operands and results as
   big-endian strings at any byte alignment, SLVERR and DECERR ending a job with
   BUS_ERROR after its outstanding responses.
@@ -60,7 +63,8 @@ the verification plan in `doc/test_plan.rst`. Software uses
 - Montgomery array of `NUM_PE` processing elements (8, and 2 for the layout
   build), each with 64×64 multipliers whose partial products are reduced in one
   carry-save tree and registered, row-to-row skew D = 4, two
-  chain slots interleaved row by row, chained products, plain-product mode,
+  chain slots interleaved row by row, chained products (a chained first row
+  starts one cycle after its result beats), plain-product mode,
   flush by slot tag. Slot buffers and the wrap FIFO sit on `fakeregfile_128x64`
   register files, and the RAM wrappers refuse any flop memory above 4,096 bits.
 - Detection and recovery: residue check mod 2^16 − 1 and range check of every
@@ -68,14 +72,28 @@ the verification plan in `doc/test_plan.rst`. Software uses
   store, beat counts per row at the wrap entry and at element 0, a consistency
   check of the wrap FIFO (with a parity bit per entry and a descriptor check at
   each pick) that empties it and retries both slots' jobs, an independent row
-  counter and a result deadline per product, residue and range checks of the
-  ALU's results (every RDBL pass included), a limit on every ALU operation's
-  busy time, CRT verification, SECDED in the store and in the DMA's staging
-  buffer, a residue check of the released result against the residue of the
-  ALU's final write, per-context watchdogs with a closed-form bound, retry once
-  from the stored operands (or with a new load), fault status and scrub after a
-  second failure, fault counters (one count per failed attempt) and the FAULT
-  interrupt.
+  counter, a result deadline and an entry timer per product, residue and range
+  checks of the ALU's results (every RDBL pass included), a limit on every ALU
+  operation's busy time, CRT verification, SECDED in the store and in the DMA's
+  staging buffer (corrections counted in CNT_ECC_COR), a residue check of the
+  released result against the residue of the ALU's final write, per-context
+  watchdogs with a closed-form bound, retry once from the stored operands (or
+  with a new load), fault status and scrub after a second failure, fault
+  counters (one count per failed attempt) and the FAULT interrupt.
+- Checks of control and address state: even parity on every product command,
+  inverted by the chain program on a fault of its window answers, held table
+  addresses, squaring counters or window count; parity on the slots' load,
+  port and store addresses and on every result copy word; a word count and
+  parity in the window reader; a residue check of every operand load (the
+  bytes as they arrive against the words and addresses the store accepts);
+  parity and address-sum checks of the DMA's read and store commands, its
+  staging realignment and W registers and the completion address; parity on
+  each context's held descriptor and on PTR_RESULT; two copies of the fault
+  manager's job state, held abort and scrub request; an inverted copy of the
+  ring manager's completion state and parity on each CQ_TAIL; an ALU operation
+  ended when its owner is stopped, a flipped ALU idle state caught, and the
+  ALU's wipe range and counter kept twice; allocation and store access blocked
+  while a context is scrubbed.
 
 ## Build and test
 
@@ -98,13 +116,18 @@ g++, ccache and OpenSSL's libcrypto headers (Debian `libssl-dev`).
 | `make synth` | the whole design through Yosys to ASAP7 cells and OpenSTA at the slow corner, 575 MHz |
 | `make synth SYNTH_PARAMS="NUM_PE=2"` | the same with parameter overrides, here the two-element array, which synthesizes in about half the time |
 | `make synth-unit UNIT=<module>` | the same for one unit |
+| `make faults FAULTS_SET=control` | 2,000 flips of seed kestrel into the sequencer, the DMA's command and realignment state, the ring manager and the fault manager (outside CI), with stray writes and changed or lost completions counted as escapes, printed apart from the requirement's figure |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/constraint.sdc`), then `syn/pnr/check_reports.py`, which fails on an unrouted net, a router DRC violation, or negative setup or hold slack at the WC or BC corner |
+| `make pnr` | every unit of `ozp_pka` in turn, the array at `NUM_PE` 2 with `ozp_mul64` hardened first through the flow's `BLOCKS` |
+| `make gate` | the `NUM_PE` 2 netlist in Icarus with the ASAP7 cell models, started from X: every control output must be known after reset, then a MODEXP and a CRT job are checked against the model and OpenSSL (outside CI, about an hour) |
 
 Set `COVERAGE=0` for plain models, which build faster. Verilator builds use
 ccache when it is installed, so a mutant rebuild takes about a minute.
 
 The CI command is `bash .ci/run`, which installs the packages and runs
-`make lint`, `make elab`, `make test`, `make coverage`, `make formal`,
-`make equiv` and the mutant runs, printing the wall time of each step. The
+`make lint`, `make elab`, the `registers` case on the `NUM_PE` 2 build,
+`make test`, `make coverage`, `make formal`, `make equiv` and the mutant runs,
+printing the wall time of each step. The
 mutant table is `dv/mutants/mutants.tsv`, with each row's catching case and
 time-out. Its lines were drawn with shuf by `scripts/mutant_draw.py`. A row
 leaves the table only when its line is gone from the RTL, and later draws only
@@ -122,154 +145,189 @@ Proofs in `make formal`:
 | `fault_ctx_wdog` | a job that counts past its watchdog bound is stopped | unbounded (PDR), bounds below 64 cycles |
 | `fault_ctx_live` | a started job ends within its two attempts' watchdog bounds plus 2 (3 + D + 1) + R + 1 cycles (drain D = 16,384, restart R = 8), is restarted at most once, and ends with a fault or ABORTED status when it does not release a result (an uncorrectable staged word after release is left out) | unbounded (k-induction, depth 3), bounds below 64 cycles |
 | `ring_order` | rings 0 and 1 fetch in order and complete each fetched descriptor at most once, in submission order | unbounded (PDR) |
+| `ring_live` | every descriptor fetched on rings 0 and 1 ends in exactly one completion record unless a ring reset drops it, and the ring manager holds it at most 12 cycles of its own outside waits on the bus, the sequencer and earlier records; the same properties run as SVA (`ozp_ring_live_chk`, eight rings) in every top-level test | unbounded (k-induction, depth 4) |
 
 ## Measured results
 
-Figures from this machine. Each names the make target that measured it.
+Figures from this machine, on the commit that carries this README unless a row
+says otherwise. Each names the make target that measured it.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Row-to-row skew D, one chain alone (`NUM_PE` 8) | 4.00 cycles per row plus 2.33 cycles per product | 4 | `make test-array` |
-| Cycles per product, one chain alone, L = 17 / 33 / 65 | 70.5 / 138.5 / 526.0 | 72 / 140.1 / 532.1 | `make test-array` |
-| Array busy, two interleaved 17-word chains (steady state / whole run) | 96.98 % / 92.37 % | 96.5 % | `make test-array` |
-| Array busy, two interleaved 33-word chains (steady state / whole run) | 99.36 % / 97.23 % | 99.3 % | `make test-array` |
-| Array busy, a 33-word chain beside a 17-word chain (steady state) | 98.17 % | | `make test-array` |
-| RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 101,616 / 117,984 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
-| RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 703,263 / 736,583 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
-| Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 94.2 % | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
+| Row-to-row skew D, one chain alone (`NUM_PE` 8) | 4.00 cycles per row plus 1.42 cycles per product | 4 | `make test-array` |
+| Cycles per product, one chain alone, L = 17 / 33 / 65 | 69.6 / 137.6 / 525.0 | 72 / 140.1 / 532.1 | `make test-array` |
+| Array busy, two interleaved 17-word chains (steady state / whole run) | 98.13 % / 93.39 % | 96.5 % | `make test-array` |
+| Array busy, two interleaved 33-word chains (steady state / whole run) | 99.68 % / 97.53 % | 99.3 % | `make test-array` |
+| Array busy, a 33-word chain beside a 17-word chain (steady state) | 99.02 % | | `make test-array` |
+| Idle element-cycles per product, two 17-word chains, steady state, by cause | chained-row shift 1.75, previous result 1.19, ring not filled 1.56, wrap FIFO path 1.00 | | `make test-array` |
+| RSA-2048 CRT, e = 65537, w = 5, R² supplied / absent | 100,198 / 116,184 cycles | 100,000 | `make test-top` (`crt_target_2048`) |
+| RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 700,439 / 733,426 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
+| Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 95.7 % (12 jobs, 1,191,853 cycles) | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
-| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress REGRESS_JOBS=2` |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 149 passed, 0 failed, 1 listed known failure (`crt_target_2048`) | | `make test-top` |
-| Coverage, `make test`'s top-level, array and ALU runs | lines 4,642 / 4,661 (99.6 %), branches 1,426 / 1,444 (98.8 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
-| Top-level simulation speed | about 17,000 cycles a second (`modexp_s4`) | | `make test-top TB_ONLY=modexp_s4` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | @TOPCI@ | | `make test-top` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 78 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
-| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 4 of 4 result-changing flips caught, 1,151,253 cycles in 186 s with two threads during `make test` | 99.9 % | `make test-faults` |
-| Fault campaign, 10,000 single-bit flips of seed merlin into array registers, accumulators, slot buffers, the wrap FIFO and store words | 367 of 367 result-changing flips caught (100.00 %), 453 caught, 9,547 masked, none escaped or hung, 190 store errors corrected | 99.9 % | `make faults FAULTS_JOBS=5`, on the RTL before the wrap FIFO parity, the result deadline, the ALU's store-port register and the release check |
-| Fault campaign, first 1,000 flips of seed merlin on the current RTL | 34 of 34 result-changing flips caught (100.00 %), 40 caught, 960 masked, none escaped or hung, 13 store errors corrected | 99.9 % | `make faults FAULTS_FLIPS=1000` |
-| Proofs | 5 of 5 pass | | `make formal` |
-| Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
+| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed | 99.9 % | `make test-faults` |
+| Coverage of `make test`'s top-level, array and ALU runs | @COV@ | 90 % | `make coverage` |
+| Proofs | @FORMAL@ | | `make formal` |
+| Mutants (30 rows) | @MUT@ | 30 caught or proved, at most 2 waived | `make mutants` |
+| `.ci/run` wall time, 8 cores, clean clone, empty HOME | @CITIME@ | 30 min | `bash .ci/run` |
+
+RSA-2048 CRT by phase, R² supplied, cycles from the descriptor fetch
+(`crt_target_2048` prints them):
+
+| Phase | Cycle | Step |
+| --- | --- | --- |
+| first load issued | 112 | 112 |
+| last load done | 555 | 443 |
+| argument checks done | 714 | 159 |
+| Horner reductions done | 1,385 | 671 |
+| exponent chains done | 94,171 | 92,786 |
+| Garner done | 95,512 | 1,341 |
+| verification done | 100,040 | 4,528 |
+| first result AW | 100,086 | 46 |
+| completion AW | 100,198 | 112 |
 
 The steady-state busy fraction is taken between two runs that differ only in
 their number of products, so it leaves out the first fill and the last write,
 as the budget in `doc/architecture.rst` does. The whole-run fraction of a
 12-product run is printed beside it.
 
-Slow-corner setup slack at 575 MHz (1,739 ps), data pins only, each unit
-synthesized alone with its ports constrained by `syn/constraints.sdc`
-(`make synth-unit UNIT=<unit>`):
+Figures measured on earlier commits of this release's work, not repeated on
+this one:
+
+| Figure | Value | Target | Measured by |
+| --- | --- | --- | --- |
+| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed), on the RTL before the detection and schedule changes of this release | all | `make regress REGRESS_JOBS=2` |
+| Fault campaign, 10,000 single-bit flips of seed merlin into array registers, accumulators, slot buffers, the wrap FIFO and store words | 367 of 367 result-changing flips caught (100.00 %), 453 caught, 9,547 masked, none escaped or hung, 190 store errors corrected, on an older RTL | 99.9 % | `make faults FAULTS_JOBS=5` |
+| Fault campaign, control set, first 297 of 2,000 flips of seed kestrel, on the RTL before the control-state fixes | 2 of 35 result-changing flips caught; 20 caught, 244 masked, 24 escaped, 9 hung | | `make faults FAULTS_SET=control FAULTS_JOBS=2 FAULTS_SECONDS=4181` |
+| Gate level, MODEXP and CRT on the `NUM_PE` 2 netlist of the RTL before this release's changes, from X | both match the model and OpenSSL, 12,352 cycles, every control output known from the first cycle after reset | pass | `make gate` |
+
+Synthesis at the slow corner, 575 MHz (1,739 ps), data pins only
+(`make synth`, whole design, `NUM_PE` 8):
+
+| Commit | Cells | Macros | Worst slack | Five worst path groups (ps, endpoints) |
+| --- | --- | --- | --- | --- |
+@SYNTHROWS@
+
+Each unit synthesized alone with its ports constrained by
+`syn/constraints.sdc` (`make synth-unit UNIT=<unit>`), on the unit's RTL of
+this release:
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
-| `ozp_mont_pe` (eight in the array) | 103,855 | | +73.5 |
+| `ozp_mont_pe` (eight in the array) | 105,614 | | +39.5 |
 | `ozp_mont_check` (two in the array) | 7,860 | | +347.2 |
-| `ozp_mont_slot` (two in the array) | 14,864 | 11 | +219.4 |
-| `ozp_mont_wrap` | 11,069 | 6 | +77.1 |
-| `ozp_aux_alu` | 39,040 | 2 | +99.7 |
-| `ozp_exp_seq` | 69,872 | | +7.8 |
-| `ozp_fault_mgr` | 3,195 | | +246.9 |
-| `ozp_regs` | 10,393 | | +414.7 |
-| `ozp_dma` | 47,594 | | +67.4 |
-| `ozp_opstore` | 10,740 | 16 | +300.6 |
-| `ozp_ring_mgr` | 12,200 | | +317.7 |
+| `ozp_mont_slot` (two in the array) | 16,499 | 11 | +255.4 |
+| `ozp_mont_wrap` | 11,520 | 6 | +72.7 |
+| `ozp_mont_array` at `NUM_PE` 2 (`SYNTH_PARAMS="NUM_PE=2" syn/synth.sh ozp_mont_array`) | 252,869 | 28 | +18.9 |
+| `ozp_aux_alu` | 39,102 | 2 | +139.9 |
+| `ozp_exp_seq` | 71,222 to 80,004 | | +45.8 to +93.0 |
+| `ozp_fault_mgr` | 4,113 | | +212.2 |
+| `ozp_regs` | 10,379 | | +450.2 |
+| `ozp_dma` | 53,628 | | +7.5 |
+| `ozp_opstore` | 10,777 | 16 | +298.4 |
+| `ozp_ring_mgr` | 12,457 | | +311.4 |
 
-The processing element and the residue checker were last synthesized on an
-earlier revision, and neither has changed since. The slot and the wrap were
-synthesized with the entry parity and the result deadline, and the other units
-on the current RTL. The whole-design run and its failing paths are in the
-known issues.
+The sequencer was synthesized separately on the schedule changes and on the
+descriptor checks, before the two were merged, so its row gives both runs.
+
+Layout on ASAP7 at 575 MHz (`make pnr UNIT=<unit>`, whole units, on the RTL
+before this release's changes), slack in ps as worst / total:
+
+| Unit | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Wall time | Peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ozp_fault_mgr` | 3,814 | 475 µm² | 41.7 % | +521.8 / 0 | +2.0 / 0 | +906.3 / 0 | +27.0 / 0 | 0 | 59 min | 1.8 GB |
+| `ozp_mont_check` | 10,396 | 1,325 µm² | 42.2 % | +264.6 / 0 | +22.1 / 0 | +787.1 / 0 | +29.4 / 0 | 0 | 75 min | 3.7 GB |
 
 ## Known issues
 
-- The RSA-2048 CRT target is missed: 101,616 cycles with R² supplied against
+- The RSA-2048 CRT target is missed: 100,198 cycles with R² supplied against
   100,000 (`crt_target_2048`, listed in `dv/tests/known_failures.list`). The
-  exponent chains alone take 93,871 cycles (the budget's 90,900 assumes no
-  product boundary), the verification 4,879.
-- The RSA-4096 CRT target is missed: 703,263 cycles with R² supplied against
-  700,000 (`crt_target_4096` in the full list, listed).
-- With R² absent the CRT jobs take 117,984 and 736,583 cycles. The plan expects
-  this to miss, because R² mod p, q and N cost thousands of cycles.
-- `make synth` misses 575 MHz. Its last run, on the RTL before the changes
-  below, gave 1,078,950 cells, 46 macros and a worst slack of −506.5 ps. Its
-  failing paths: the ALU's length register through the store port's ready to
-  the DMA's read-beat FIFO counts (−506.5 ps), the ALU's length register to its
-  pass register (−271.1 ps), the CRT program's step register through the
-  watchdog count enable to the fault manager's counts (−172.1 ps) and an
-  element's row flags to the wrap's block register (−167.5 ps). Since then the
-  ALU drives its store port from a register and flags its last read a cycle
-  ahead, the store grants use registered requests only, the DMA's store port
-  has a skid register, and the sequencer registers the count enable. These are
-  checked with `make synth-unit` only. The path into the wrap is not fixed. A
-  two-element run (`make synth SYNTH_PARAMS="NUM_PE=2"`) on the store and DMA
-  changes without the ALU and sequencer ones gave 441,299 cells and −300.1 ps
-  on the same paths. Neither run has been repeated on the current RTL (about
-  two hours each).
-- The sequencer's unit slack is down to +7.8 ps (`make synth-unit
-  UNIT=ozp_exp_seq`) since the job context was split into three modules,
-  because the synthesis keeps the hierarchy and the context's internal paths
-  now cross two module boundaries. The wrap's is +77.1 ps since its entry
-  parity, with the cut-through from `in_slot` to `out_b` the worst path.
-- The plan review of detection and recovery found flips that still release a
-  wrong result with status OK, none of them in the array, the accumulators or
-  the store words that the fault campaign targets: a held window, `a_addr` or a
-  slot's A-stage load address (a MODEXP or MULTIEXP multiplies by the wrong
-  table entry), a result word written to a wrong store address, the DMA's load
-  realignment registers (a flipped c passes CRT verification), a `ctx_clean`
-  flip during a scrub, the held descriptor (PTR_RESULT, X_BITS, WINDOW), the
-  sequencer's squaring counter, and the realignment registers after the
-  staging buffer's decoders. In CRT jobs the verification catches the table,
-  store-address, scrub and squaring cases, but not a flipped c, a flipped
-  PTR_RESULT or the staging realignment. `doc/design_review.rst` gives each case and its
-  proposed fix.
-- A single flip of a CHECK or CMP flag can fail a valid job with an argument
-  status, which is not retried.
-- The ALU ends a stuck operation after 4,096 cycles, but an operation is not
-  ended when its owner's context is stopped, and a flip that moves the ALU's
-  idle state to another defined state is not caught. A flip of its highest
-  written word or its wipe counter can leave buffer words unwiped.
-- A flip that stops a product before its row 0 enters the array (the slot's
-  loader, issue or chain state) is caught only by the watchdog, because the
-  result deadline starts at row 0's entry. The deadline's margin over the worst
-  sharing at `NUM_PE` 2 (81 % of the bound) is shown by analysis only.
-- A result copy read by the next product is covered by that product's residue
-  check through the carried T residue, not by a read-back of the words read.
-  A flip there escapes only when the other operand's residue is 0 mod
-  2^16 − 1. No test covers it.
-- No case reaches the ALU's FOLD range check alone: the ALU flip point sees
-  only the FOLD's copy of X, where a residue-neutral flip fails the range and
-  residue checks together. A 16-bit pattern there, outside the single-bit fault
-  model, folds back below 2N and is released with OK. `fault_length_check`
-  switches all assertions off around its flip.
-- Single-bit corrections in the staging buffer are not counted in
-  CNT_ECC_COR. After release, an uncorrectable staged word ends the job with
-  FAULT_ECC and the result partly written (its remaining strobes zero).
-- The staging buffer holds 4,608 bits of flops, over the 4,096-bit flop rule,
-  because it is a shift register with its SECDED codes.
-- The DMA's store-port skid register is not filled by any test case, because
-  no case stalls the DMA's store port.
-- A DMA burst in the same cycle as the watchdog start gets no WD_ALLOW, so
-  that job's bound is one allowance short.
-- Each written product waits 3 more cycles before it counts as written (the
-  read-back compare), which lowers the whole-run busy fraction slightly.
-- With w = 1 a table entry's A-stage staging slack is one product, which a
-  worst-case store load can exceed.
-- The parallel Horner reductions of a CRT job need the second chain slot, so
-  they can wait for another context's chain.
-- A CRT job whose m_q spans more than one chunk of p takes a separate Garner
-  chain that no test is known to reach.
-- FOLD jobs are limited by the ALU: a FOLD takes 11 L + 67 cycles, about three
-  times an L = 33 product, and back-to-back ALU operations also pay the wipe
-  of the written words (a FOLD at L = 17 takes 290 cycles from request to
-  request in `make test-alu`).
+  exponent chains take 92,786 cycles of it, against 90,960 for 1,259 pairs of
+  17-word products with no boundary loss. The loads take 443 cycles because
+  the DMA's read-beat buffer of 31 beats keeps about a third of the 100-cycle
+  latency's data in flight.
+- The RSA-4096 CRT target is missed: 700,439 cycles with R² supplied against
+  700,000 (`crt_target_4096` in the full list, listed). The exponent chains
+  take 679,457 cycles of it and the verification 15,666.
+- With R² absent the CRT jobs take 116,184 and 733,426 cycles. The plan
+  expects this to miss, because R² mod p, q and N cost thousands of cycles.
+- The verification's T0 and c·R mod N run beside Garner only when the second
+  slot is free, and they slow Garner's chains, so they save about 70 cycles at
+  RSA-2048.
+- `make synth` misses 575 MHz. @SYNTHKNOWN@
+- Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
+  `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
+  hardened through `BLOCKS` while the element uses it at two widths
+  (`PROD_W` 128 and 64 share one module name), and its inputs feed the
+  multiplier tree directly, so the SDC's input delay likely leaves too little
+  time for the block. Neither the block nor the array at `NUM_PE` 2 has been
+  laid out, and the other units have not been run.
+- The gate-level check ran on the `NUM_PE` 2 netlist of the RTL before this
+  release's changes, and uses 32-bit CRT halves, below the 64-bit minimum of
+  the top-level CRT cases.
+- Flips still not caught, from the control-state campaign and from reading the
+  RTL: a flip of the ring manager's `owner_reg` (a ring hangs with its result
+  written) or `done_valid_reg` (status UNKNOWN), of its `fetch_state_reg`, and
+  of its `tag_reg`, `index_reg`, `status_reg` or completion base (a wrong
+  record, or a status flipped to OK for a job that wrote nothing); of the
+  DMA's `cpl_wait_reg` (a record written to address 0), its write-order and
+  load FIFOs, a beat count of its read split or unpacker (later loads take
+  the wrong beats), and its descriptor assembly register; of the sequencer's
+  load request register (no parity on its host address, destination and word
+  count) and its done channel (OK with no result); of the chain program's
+  window position and table-build counters and FOLD's window count; of a
+  window reader's `engine_reg` (the waiting context hangs). A flip that turns
+  a failing argument check into a pass (a base not below N, for example)
+  completes the job OK with a result that the interface forbids for that
+  descriptor.
+- The control-state campaign has run only its first 297 flips, and those on
+  the RTL before the control-state fixes. The 10,000-flip campaign of the
+  requirement has not run on this RTL.
+- A flip of the DMA's read split address in the cycle its AR is loaded sends
+  that burst to a wrong address. The load check refuses its data and the job
+  is retried (`fault_load_split_addr`, listed).
+- `fault_row_count` fails and is listed: its flip of slot 0's pushed-row count
+  from 32 to 33 lands, since the one-cycle chain shift and the checks beside
+  the loads, where it is masked (right result, OK, no detection). The same
+  flip 3,000 cycles later is detected (`fault_row_count_late`). Its aim has
+  not been derived again.
+- `fault_row_count_skip2` fails and is listed: a flip of the same count from
+  32 to 34 fires the entry timer's bound assertion `a_late_expired`, which is
+  not yet analysed.
+- With seed osprey at `NUM_PE` 2, the array unit case `element0_beat_extra`
+  sees its detection 5 cycles after the flip against its bound of 4, because
+  the added beat carries a stale first flag and is caught at the next beat.
+  No wrong result is written. The CI seed (heron) passes.
+- A flip that clears one copy of a held abort drops the abort: the job is
+  retried and completes OK with RETRIED instead of ABORTED. A flip that starts
+  a scrub in an idle bank restarts a full pass, and a job that meets it twice
+  fails with FAULT_ECC. A flip of the ALU buffer's write register during the
+  wipe can leave one word unwiped.
+- After release, an uncorrectable staged word ends the job with FAULT_ECC and
+  the result partly written (its remaining strobes zero).
+- No case reaches the ALU's FOLD range check alone. A 16-bit pattern there,
+  outside the single-bit fault model, folds back below 2N and is released
+  with OK. `fault_length_check` switches all assertions off around its flip.
 - The RDBL residue check cannot tell which word holds the seed's power of
   2^64, and does not check the trial-subtraction bit itself: a skipped
   subtraction leaves an R² congruent to the right one but not below N.
+- With w = 1 and L up to 4, a product can wait a few cycles for its table
+  entry. The wait depends on the sizes only.
+- Each written product waits 3 more cycles before it counts as written (the
+  read-back compare), which lowers the whole-run busy fraction slightly.
+- The parallel Horner reductions of a CRT job need the second chain slot, so
+  they can wait for another context's chain. A CRT job whose m_q spans more
+  than one chunk of p takes a separate Garner chain that no test is known to
+  reach.
+- FOLD jobs are limited by the ALU: a FOLD takes 11 L + 67 cycles, about three
+  times an L = 33 product, and back-to-back ALU operations also pay the wipe
+  of the written words.
 - The `fakeregfile_128x64` read of a word written in the same cycle and its
   output hold between reads are assumed (old word, hold). The macro's Liberty
   and LEF do not state them.
-- CI on a two-core machine is estimated at over an hour against the half-hour
-  aim; the top-level cases and the mutant rebuilds are most of it.
-- Not built yet: `make pnr` (layout at `NUM_PE` 2). No proof shows that every
-  fetched descriptor completes at the ring manager (a PDR proof with
-  bounded-response assumptions did not close in 20 minutes); the top-level
-  scoreboard reports any descriptor without a completion record.
+- Files over the split point of about 600 lines of logic: `ozp_mont_slot.v`,
+  `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
+- The 2,000-job regression, `make test-top TOP_SET=full` as a whole and the
+  fault campaigns have not been run on this commit.
