@@ -28,6 +28,7 @@
     .st_haddr     (st_haddr), \
     .st_bytes     (st_bytes), \
     .st_res       (st_res), \
+    .st_haddr_par (st_haddr_par), \
     .st_taken     (st_taken), \
     .st_rsp       (st_rsp), \
     .st_rsp_status(st_rsp_status), \
@@ -61,6 +62,7 @@
     .win_taken    (win_taken), \
     .win_rsp      (win_rsp), \
     .win_bits     (win_bits), \
+    .win_check    (win_check), \
     .fm_stop      (fm_stop), \
     .fm_end       (fm_end), \
     .fm_retry     (fm_retry), \
@@ -68,14 +70,15 @@
     .seq_drained  (seq_drained), \
     .rel_req      (rel_req), \
     .rel_grant    (rel_grant), \
-    .det_verify   (det_verify)
+    .det_verify   (det_verify), \
+    .det_desc     (det_desc)
 
 // Output bits of one context
 `define CTX_OUT_W(pos_w) (27 + 32 + `OZP_AXI_AW * 2 + 10 * 2 + `OZP_SADDR_W * 6 + `OZP_LEN_W * 3 \
-    + `OZP_ALU_OP_W + `OZP_ALU_ARG_W + 2 * `OZP_ACMD_W + 2 * (pos_w) + 2 * (`OZP_BANK_AW + 1) + `OZP_RES_W + 1)
+    + `OZP_ALU_OP_W + `OZP_ALU_ARG_W + 2 * `OZP_ACMD_W + 2 * (pos_w) + 2 * (`OZP_BANK_AW + 1) + `OZP_RES_W + 3)
 
 // Input bits of one context
-`define CTX_IN_W (17 + 2 * 7 + 8 + `OZP_DESC_W + `OZP_AF_W + `OZP_RES_W + `OZP_NUM_SLOT + `OZP_MAX_WIN)
+`define CTX_IN_W (18 + 2 * 7 + 8 + `OZP_DESC_W + `OZP_AF_W + `OZP_RES_W + `OZP_NUM_SLOT + `OZP_MAX_WIN)
 
 // One job context, unmutated or mutated, with its inputs and its outputs each in one bus
 module ctx_copy #(
@@ -113,6 +116,7 @@ module ctx_copy #(
   wire [              1:0] win_taken;
   wire [              1:0] win_rsp;
   wire [ `OZP_MAX_WIN-1:0] win_bits;
+  wire                     win_check;
   wire                     fm_stop;
   wire                     fm_end;
   wire                     fm_retry;
@@ -137,6 +141,7 @@ module ctx_copy #(
   wire [        `OZP_AXI_AW-1:0] st_haddr;
   wire [                    9:0] st_bytes;
   wire [           `OZP_RES_W:0] st_res;
+  wire                           st_haddr_par;
   wire                           alu_req;
   wire [      `OZP_ALU_OP_W-1:0] alu_op;
   wire [         `OZP_LEN_W-1:0] alu_len;
@@ -155,12 +160,13 @@ module ctx_copy #(
   wire                           seq_drained;
   wire                           rel_req;
   wire                           det_verify;
+  wire                           det_desc;
 
   assign {
     job_start, job_desc, done_taken, wd_taken, ld_taken, ld_rsp, ld_rsp_err,
     st_taken, st_rsp, st_rsp_status, dma_busy, alu_taken, alu_accept, alu_rsp, alu_rsp_flags, alu_rsp_res,
     slot_grant, slot_grant_id, slot_idle, cmd_taken, chain_done, flush_taken,
-    win_taken, win_rsp, win_bits, fm_stop, fm_end, fm_retry, fm_end_status, rel_grant
+    win_taken, win_rsp, win_bits, win_check, fm_stop, fm_end, fm_retry, fm_end_status, rel_grant
   } = inputs;
 
   generate
@@ -182,10 +188,10 @@ module ctx_copy #(
   assign outputs = {
     idle, done_req, done_status, done_retried, wd_req, wd_bound, wd_count_en,
     ld_req, ld_haddr, ld_bytes, ld_dst, ld_words,
-    st_req, st_src, st_words, st_haddr, st_bytes, st_res,
+    st_req, st_src, st_words, st_haddr, st_bytes, st_res, st_haddr_par,
     alu_req, alu_op, alu_len, alu_arg, alu_x, alu_y, alu_m, alu_dst,
     slot_req, cmd_req, cmd_data, flush_req, win_req, win_pos, win_base,
-    seq_drained, rel_req, det_verify
+    seq_drained, rel_req, det_verify, det_desc
   };
 
 endmodule
