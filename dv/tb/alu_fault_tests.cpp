@@ -5,7 +5,9 @@
 #include <string>
 #include <vector>
 
+#if __has_include("Vozp_pka__Dpi.h")
 #include "Vozp_pka__Dpi.h"
+#endif
 #include "bench.h"
 #include "cases.h"
 #include "keys.h"

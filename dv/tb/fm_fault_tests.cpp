@@ -3,7 +3,9 @@
 #include <random>
 #include <string>
 
+#if __has_include("Vozp_pka__Dpi.h")
 #include "Vozp_pka__Dpi.h"
+#endif
 #include "bench.h"
 #include "cases.h"
 #include "verilated.h"
