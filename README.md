@@ -164,14 +164,20 @@ says otherwise. Each names the make target that measured it.
 | RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 700,439 / 733,426 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 95.7 % (12 jobs, 1,191,853 cycles) | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | @TOPCI@ | | `make test-top` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 184 passed, 0 failed, 4 listed known failures (`crt_target_2048`, `fault_load_split_addr`, `fault_row_count`, `fault_row_count_skip2`) | | `make test-top` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 78 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
-| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed | 99.9 % | `make test-faults` |
-| Coverage of `make test`'s top-level, array and ALU runs | @COV@ | 90 % | `make coverage` |
-| Proofs | @FORMAL@ | | `make formal` |
-| Mutants (30 rows) | @MUT@ | 30 caught or proved, at most 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores, clean clone, empty HOME | @CITIME@ | 30 min | `bash .ci/run` |
+| Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 8 of 8 result-changing flips caught | 99.9 % | `make test-faults` |
+| Coverage of `make test`'s top-level, array and ALU runs | lines 5,168 / 5,176 (99.8 %), branches 1,611 / 1,628 (99.0 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
+| Proofs | 6 of 6 pass in 114 s | | `make formal` |
+| Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
+| `.ci/run` wall time, 8 cores, clean clone, empty HOME | lint 33 s, elab 70 s, test 645 s, coverage 20 s, `registers` at `NUM_PE` 2 172 s, formal 114 s, equiv about 300 s, mutants 605 s, about 33 min in all (the steps after coverage ran in the same clone after fixes, see below) | 30 min | `bash .ci/run` |
+
+The `.ci/run` figures come from one clean clone. Its coverage step failed on
+three exclusion rows that the merges had moved, so the rows, the job context
+miter (two new context ports) and a build guard of the new fault test files
+were fixed, and the remaining steps were run in the same clone with those
+files. No single `.ci/run` has gone end to end on this commit.
 
 RSA-2048 CRT by phase, R² supplied, cycles from the descriptor fetch
 (`crt_target_2048` prints them):
@@ -208,7 +214,8 @@ Synthesis at the slow corner, 575 MHz (1,739 ps), data pins only
 
 | Commit | Cells | Macros | Worst slack | Five worst path groups (ps, endpoints) |
 | --- | --- | --- | --- | --- |
-@SYNTHROWS@
+| 2a92cea (before this release's changes) | 1,090,433 | 46 | −121.2 ps | element flags to the wrap's `block_reg` (−121.2, 8), to a slot's `inj_idx_reg` (−28.1, 14), to an element's parameter FIFO count (−18.4, 4), to the wrap's `slot_count_reg` (+11.5, 18), to an element's `result_row_reg` (+39.2, 1) |
+| 8baaf2c (every change of this release except the ring and fault manager copies, whose units were synthesized alone, and the tests and documents) | 1,113,491 | 46 | −281.3 ps | a slot's `res_idx_reg` to a slot's `inj_idx_reg` (−281.3, 14), to the wrap's `slot_count_reg` (−227.7, 18), to the wrap's `rd_ptr_reg` (−171.8, 8), to a B-stage macro's read enable (−144.6, 4), to a B-stage row register (−121.8, 2) |
 
 Each unit synthesized alone with its ports constrained by
 `syn/constraints.sdc` (`make synth-unit UNIT=<unit>`), on the unit's RTL of
@@ -256,7 +263,17 @@ before this release's changes), slack in ps as worst / total:
 - The verification's T0 and c·R mod N run beside Garner only when the second
   slot is free, and they slow Garner's chains, so they save about 70 cycles at
   RSA-2048.
-- `make synth` misses 575 MHz. @SYNTHKNOWN@
+- `make synth` misses 575 MHz. On 8baaf2c it gives 1,113,491 cells and a worst
+  slack of −281.3 ps, worse than the −121.2 ps at the start of this release's
+  work. Every failing path (124 endpoints, all in the array) runs from a
+  slot's result-word index through the chained-row arm test (`row0_can` in
+  `ozp_mont_issue`), the parameter request and the wrap's entry arbitration to
+  the row injection index, the wrap's slot counts and read pointer and the
+  B-stage read enable. The one-cycle chain shift tightened this path. The
+  element-flag source of the same path was registered in this release
+  (`res_begin_reg`); the result-word-0 term (`res_take && res_first`) still
+  enters it combinationally. The unit runs above did not show it, because they
+  cut the path at the unit ports.
 - Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
   `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
   hardened through `BLOCKS` while the element uses it at two widths
@@ -331,3 +348,7 @@ before this release's changes), slack in ps as worst / total:
   `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
 - The 2,000-job regression, `make test-top TOP_SET=full` as a whole and the
   fault campaigns have not been run on this commit.
+- `.ci/run` takes about 33 minutes on eight cores, above the half-hour aim.
+  From the case times it is estimated at about two hours on two cores, close
+  to CI's limit. The top-level cases, the equivalence proofs and the mutant
+  rebuilds are most of it.
