@@ -171,7 +171,7 @@ says otherwise. Each names the make target that measured it.
 | Coverage of `make test`'s top-level, array and ALU runs | lines 5,168 / 5,176 (99.8 %), branches 1,611 / 1,628 (99.0 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Proofs | 6 of 6 pass in 114 s | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores, clean clone, empty HOME | lint 33 s, elab 70 s, test 645 s, coverage 20 s, `registers` at `NUM_PE` 2 172 s, formal 114 s, equiv about 300 s, mutants 605 s, about 33 min in all (the steps after coverage ran in the same clone after fixes, see below) | 30 min | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores, clean clone, empty HOME | lint 33 s, elab 70 s, test 645 s, coverage 20 s, `registers` at `NUM_PE` 2 172 s, formal 114 s, equiv 174 s, mutants 605 s, about 31 min in all (the steps after coverage ran in the same clone after fixes, see below) | 30 min | `bash .ci/run` |
 
 The `.ci/run` figures come from one clean clone. Its coverage step failed on
 three exclusion rows that the merges had moved, so the rows, the job context
@@ -348,7 +348,7 @@ before this release's changes), slack in ps as worst / total:
   `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
 - The 2,000-job regression, `make test-top TOP_SET=full` as a whole and the
   fault campaigns have not been run on this commit.
-- `.ci/run` takes about 33 minutes on eight cores, above the half-hour aim.
+- `.ci/run` takes about 31 minutes on eight cores, above the half-hour aim.
   From the case times it is estimated at about two hours on two cores, close
   to CI's limit. The top-level cases, the equivalence proofs and the mutant
   rebuilds are most of it.
