@@ -56,12 +56,13 @@ array, 8 in the product and 2 in the layout build). It changes speed only.
 Reset
 =====
 
-While ``rst_n`` is low, ``s_axil_awready``, ``s_axil_wready`` and
-``s_axil_arready`` are low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
-``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and
-``irq`` is low. No transfer is accepted on any port while the block is in
-reset. ``rst_n`` is also the reset of both AXI interfaces, so the interconnect
-ports attached to them must be reset with the block.
+One rising edge of ``clk`` with ``rst_n`` low resets the block. While ``rst_n``
+is low, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+``s_axil_bvalid`` and ``s_axil_rvalid`` are low, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and ``irq`` is low. No transfer
+is accepted on any port while the block is in reset. ``rst_n`` is also the reset
+of both AXI interfaces, so the interconnect ports attached to them must be reset
+with the block.
 
 There is one clock domain, so a reset always resets the whole block. Every
 register returns to its reset value, every ring pointer returns to zero, and
@@ -73,8 +74,7 @@ block therefore scrubs all four contexts before it fetches any descriptor
 read and written from the first cycle after reset.
 
 Software that resets the block while the rest of the system runs first clears
-``CTRL.ENABLE`` and waits until ``STATUS.IDLE`` is 1, which holds when no job is
-in flight and no AXI transaction is outstanding.
+``CTRL.ENABLE`` and waits until ``STATUS.IDLE`` is 1.
 
 Registers
 =========
@@ -82,8 +82,9 @@ Registers
 Registers are 32 bits wide at 4-byte aligned offsets. Writes honour
 ``wstrb`` byte by byte. Reads of an unmapped offset return 0, writes to an
 unmapped offset or to a read-only field are ignored, and every response is OKAY.
-The AW and W channels are accepted independently and in any order, and the B
-response follows once both have arrived. A read and a write in flight together
+Bits not listed read 0 and ignore writes. The AW and W channels are accepted
+independently and in any order, and the B response follows once both have
+arrived. A read and a write in flight together
 are independent, and a read of a register in the cycle it is written returns
 the old value.
 
@@ -107,32 +108,32 @@ Global registers
      - CONFIG
      - RO
      - see fields
-     - [7:0] rings (8), [15:8] contexts (4), [23:16] processing elements (``NUM_PE``), [31:24] 0
+     - [7:0] rings (8), [15:8] contexts (4), [23:16] processing elements (``NUM_PE``)
    * - 0x008
      - CTRL
      - RW
      - 0
-     - [0] ENABLE. While 0 no descriptor is fetched. Jobs in flight run to completion.
+     - [0] ENABLE. While 0 no ring is picked. A descriptor already picked is still fetched. Jobs in flight run to completion.
    * - 0x00C
      - STATUS
      - RO
      - 0
-     - [0] IDLE, [1] INIT_DONE
+     - [0] IDLE (no job in flight, no AXI transaction outstanding and INIT_DONE set), [1] INIT_DONE
    * - 0x010
      - INT_STATUS
      - W1C
      - 0
-     - [7:0] COMP per ring, [15:8] ERR per ring, [16] FAULT
+     - [7:0] COMP per ring, [15:8] ERR per ring (set when the ring halts), [16] FAULT
    * - 0x014
      - INT_ENABLE
      - RW
      - 0
-     - [16] FAULT_IE. Other bits read 0.
+     - [16] FAULT_IE
    * - 0x018
      - WD_ALLOW
      - RW
      - 256
-     - Watchdog allowance in cycles per AXI burst of a job
+     - [31:0] Watchdog allowance in cycles per AXI burst of a job
    * - 0x01C
      - VERSION
      - RO
@@ -250,7 +251,7 @@ Ring *r* (0 to 7) has its registers at 0x100 + 0x40 *r*.
      - SQ_BASE_LO
      - RW
      - 0
-     - Submission ring base, bits 31:7 (bits 6:0 read 0)
+     - Submission ring base, bits 31:7
    * - +0x04
      - SQ_BASE_HI
      - RW
@@ -260,7 +261,7 @@ Ring *r* (0 to 7) has its registers at 0x100 + 0x40 *r*.
      - CQ_BASE_LO
      - RW
      - 0
-     - Completion ring base, bits 31:4 (bits 3:0 read 0)
+     - Completion ring base, bits 31:4
    * - +0x0C
      - CQ_BASE_HI
      - RW
@@ -280,12 +281,12 @@ Ring *r* (0 to 7) has its registers at 0x100 + 0x40 *r*.
      - CMD
      - WO
      - 
-     - [0] ABORT, [1] RESET. Reads 0.
+     - [0] ABORT, [1] RESET. Both bits set act as RESET. Reads 0.
    * - +0x1C
      - STATUS
      - RO
      - 0
-     - [0] BUSY (job in flight), [1] HALTED, [2] RESET_DONE
+     - [0] BUSY (from the pick of a job until its completion record's write response, and after CMD.RESET until RESET_DONE is set), [1] HALTED, [2] RESET_DONE
    * - +0x20
      - SQ_TAIL
      - RW
@@ -351,11 +352,11 @@ write is seen by the ring selection from the next cycle.
 Abort and reset of one ring
 ---------------------------
 
-``CMD.ABORT`` stops fetching on the ring, clears its ``CTRL.ENABLE``, and ends the
-ring's job in flight at the next safe point with status ABORTED. The completion
-record is written and the context is scrubbed. An abort that arrives after the
-job's result write has begun takes effect after the job has completed with its
-own status, and only disables the ring.
+A job is in flight from its ring's pick. ``CMD.ABORT`` clears the ring's
+``CTRL.ENABLE`` and ends the ring's job in flight at the next safe point with
+status ABORTED. The completion record is written and the context is scrubbed.
+An abort that arrives after the job's result write has begun takes effect after
+the job has completed with its own status, and only disables the ring.
 
 ``CMD.RESET`` does the same, except that the job in flight gets no completion
 record. A job whose completion record has already been handed to the memory
@@ -365,8 +366,8 @@ and STATUS.HALTED return to 0 and STATUS.RESET_DONE is set. RESET_DONE clears on
 the next CMD write to the ring.
 
 A bus error on a descriptor read completes that slot with BUS_ERROR. A bus
-error on a completion write halts the ring (STATUS.HALTED), sets its ERR bit,
-and does not advance CQ_TAIL. A halted ring fetches nothing until CMD.RESET.
+error on a completion write halts the ring (STATUS.HALTED) and does not
+advance CQ_TAIL. A halted ring fetches nothing until CMD.RESET.
 A descriptor read whose address fails its parity check in the DMA is handled
 as a bus error on that read, and a completion record whose address fails its
 parity check is written with WSTRB zero and handled as a completion write
@@ -375,12 +376,11 @@ error.
 The completion engine keeps an inverted copy of its state, and every ring keeps
 a parity bit over CQ_TAIL. Both are checked before a completion AW is issued,
 and so is the ring's pending reset, which must never be set without its pending
-stop. When a check fails, the record is not written and the ring that waits for
-it ends the same way as after a bus error on a completion write: STATUS.HALTED
-and the ERR bit are set, and CQ_TAIL is not advanced. The job's context is
-released, so software sees the job as lost and recovers with CMD.RESET. When the
-state check fails while no ring waits for a record, the engine returns to idle
-and nothing is halted.
+stop. When a check fails, the record is not written, and the ring that waits for
+it halts and does not advance CQ_TAIL, as after a bus error on a completion
+write. The job's context is released, so software sees the job as lost and
+recovers with CMD.RESET. When the state check fails while no ring waits for a
+record, the engine returns to idle and nothing is halted.
 
 Descriptor
 ==========
@@ -547,9 +547,9 @@ Folding mode uses no R². A job with FOLD and FLAGS.R2N set still reads R² mod 
 at PTR_R2N, and its value does not change the result.
 
 When an R² flag is clear the engine computes that value itself. The supplied
-value must be correct. A wrong supplied R² gives a wrong result or, for CRT, a
-fault status after the retry (FAULT_VERIFY, or FAULT_RANGE when the value is not
-below its modulus).
+value must be correct. A wrong supplied R² gives a wrong result or, for CRT,
+FAULT_VERIFY after the retry. A value of R² mod p or R² mod q that is congruent
+to the right one and below twice the prime gives the right result.
 
 Argument checks
 ---------------
@@ -709,8 +709,10 @@ byte written. From the release point on, the burst always finishes:
   found after the release point gives WSTRB zero on that beat and on every
   later beat of the result. The job completes with FAULT_ECC and is not
   retried. The bytes written before it are bytes of the correct result.
-* Any other detection, abort or ring reset from the release point on is not
-  acted on and not counted. The job completes with its own status.
+* Any other detection or abort from the release point on is not acted on and
+  not counted, and the job completes with its own status. A ring reset from the
+  release point on lets the result write finish and drops the completion
+  record, unless the record has already been handed to the memory master.
 
 A detection one cycle before the release point still stops the context in
 time, and no byte of the result is written.
@@ -818,7 +820,7 @@ Memory master
 * An operand read covers the 16-byte beats that hold its bytes. Several read
   bursts can be in flight.
 * A result write covers the beats that hold its bytes, with WSTRB set for
-  exactly those bytes. W beats never precede their AW.
+  exactly those bytes. WVALID of a burst rises only after its AW handshake.
 * SLVERR and DECERR are handled alike. A read error on a descriptor completes
   that slot with BUS_ERROR. A read error on an operand ends the job with
   BUS_ERROR once every outstanding response of the job has arrived. A write

@@ -150,7 +150,10 @@ Proofs in `make formal`:
 ## Measured results
 
 Figures from this machine, on the commit that carries this README unless a row
-says otherwise. Each names the make target that measured it.
+says otherwise. Each names the make target that measured it. The memory model
+returns the first beat of a read burst 100 cycles after its AR handshake, or
+later behind the beats of an earlier burst, and the write response 100 cycles
+after the AW handshake once the last W beat has arrived.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
