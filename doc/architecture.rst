@@ -906,11 +906,12 @@ which holds a FIFO sized for two rows of the largest product.
 Processing element
 ------------------
 
-Every multiplier in an element is a 64 × 64 unit whose sixteen 16 × 16 tiles
-are reduced in one carry-save tree and registered as a sum and carry pair, so
-a product costs one cycle and no carry-propagate adder. An element has three
-full units (a_i·b_j, the quotient unit and q_i·n_j) and two low-half units. The
-quotient is formed in the element as
+Every multiplier in an element is a 64 × 64 unit that reduces its 64
+partial-product rows in one carry-save tree of ten 3:2 levels and registers the
+sum and carry pair once, so a product costs one cycle and no carry-propagate
+adder. There are no 16 × 16 tiles and no pipeline inside the unit. An element
+has five units, three full ones (a_i·b_j, the quotient unit and q_i·n_j) and two
+low-half ones. The quotient is formed in the element as
 
   q_i = t_0·n' + s·n' + c·n' mod 2^64,
 

@@ -1,4 +1,4 @@
-// 64 x 64 multiplier, sixteen 16 x 16 tiles reduced in one carry-save tree and registered.
+// 64 x 64 multiplier, its 64 partial-product rows reduced in one carry-save tree and registered.
 module ozp_mul64 #(
     parameter PROD_W = 128  // 64 keeps only the low half, from the ten tiles that reach it
 ) (

@@ -61,12 +61,12 @@ the verification plan in `doc/test_plan.rst`. Software uses
   `fakeram7_2048x39` macros, per-bank round robin over five ports, scrub of every
   context after reset and on every release.
 - Montgomery array of `NUM_PE` processing elements (8, and 2 for the layout
-  build), each with 64×64 multipliers whose partial products are reduced in one
-  carry-save tree and registered, row-to-row skew D = 4, two
-  chain slots interleaved row by row, chained products (a chained first row
-  starts one cycle after its result beats), plain-product mode,
-  flush by slot tag. Slot buffers and the wrap FIFO sit on `fakeregfile_128x64`
-  register files, and the RAM wrappers refuse any flop memory above 4,096 bits.
+  build), each with three full and two low-half 64×64 multipliers (single
+  carry-save trees, registered once), row-to-row skew D = 4, two chain slots
+  interleaved row by row, chained products (a chained first row starts one
+  cycle after its result beats), plain-product mode, flush by slot tag. Slot
+  buffers and the wrap FIFO sit on `fakeregfile_128x64` register files, and the
+  RAM wrappers refuse any flop memory above 4,096 bits.
 - Detection and recovery: residue check mod 2^16 − 1 and range check of every
   Montgomery product, a read-back residue of every result word written to the
   store, beat counts per row at the wrap entry and at element 0, a consistency
@@ -226,7 +226,7 @@ this release:
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
-| `ozp_mont_pe` (eight in the array) | 105,614 | | +39.5 |
+| `ozp_mont_pe` (eight in the array), on 5615b81 | 105,625 | | −49.1 |
 | `ozp_mont_check` (two in the array) | 7,860 | | +347.2 |
 | `ozp_mont_slot` (two in the array) | 16,499 | 11 | +255.4 |
 | `ozp_mont_wrap` | 11,520 | 6 | +72.7 |
@@ -277,6 +277,18 @@ before this release's changes), slack in ps as worst / total:
   (`res_begin_reg`); the result-word-0 term (`res_take && res_first`) still
   enters it combinationally. The unit runs above did not show it, because they
   cut the path at the unit ports.
+- The array misses the requirement's multipliers, two 64×64 multipliers per
+  element built from pipelined 16×16 tiles (16 in the array). Each element has
+  five `ozp_mul64`, three full and two low-half, so the array has 40 at
+  `NUM_PE` 8 and 10 at `NUM_PE` 2. Each is a single-stage carry-save tree of
+  64 partial-product rows, not a pipeline of 16×16 tiles. The quotient unit and
+  the two low-half units form q_i beside the column, because with two
+  multipliers the row-to-row skew would exceed D = 4 (architecture note,
+  Processing element). `make synth-unit UNIT=ozp_mont_pe` on 5615b81 gives
+  105,625 cells per element, 94,604 of them in the five multipliers.
+- `make synth-unit UNIT=ozp_mont_pe` misses 575 MHz on 5615b81 with a worst
+  slack of −49.1 ps, on two endpoints from `ab_low3_reg` to `carry_u_reg` (the
+  column-0 carry of stage 3). The target exits with an error for it.
 - Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
   `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
   hardened through `BLOCKS` while the element uses it at two widths
