@@ -548,8 +548,9 @@ at PTR_R2N, and its value does not change the result.
 
 When an R² flag is clear the engine computes that value itself. The supplied
 value must be correct. A wrong supplied R² gives a wrong result or, for CRT,
-FAULT_VERIFY after the retry. A value of R² mod p or R² mod q that is congruent
-to the right one and below twice the prime gives the right result.
+FAULT_VERIFY or FAULT_RANGE after the retry. A value of R² mod p or R² mod q
+that is congruent to the right one and below twice the prime gives the right
+result.
 
 Argument checks
 ---------------
