@@ -149,6 +149,7 @@ module ozp_mont_pe #(
   wire    [      63:0] q_car_4;
   wire    [      63:0] q_next;
   wire    [       2:0] carry_u;
+  wire                 low_zero;
   // Only the carry out of the low half is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [      64:0] qn0_low;
@@ -366,9 +367,11 @@ module ozp_mont_pe #(
   assign q_car_4 = ((q_sum_3 & q_car_3) | (q_sum_3 & q_car_2) | (q_car_3 & q_car_2)) << 1;
   assign q_next  = meta_reg[3][M_PLAIN] ? 64'd0 : q_sum_4 + q_car_4;
 
+  // A sum x + y is zero modulo 2^64 exactly when x ^ y equals (x | y) << 1,
+  // which needs no carry chain ahead of the column 0 carry.
   assign low_sum = {2'b00, t3_reg} + {1'b0, ab_low3_reg};
-  assign carry_u = {1'b0, low_sum[65:64]} +
-                   {2'b00, !meta_reg[3][M_PLAIN] && (|low_sum[63:0])};
+  assign low_zero = ((t3_reg ^ ab_low3_reg[63:0]) == {t3_reg[62:0] | ab_low3_reg[62:0], 1'b0});
+  assign carry_u = {1'b0, low_sum[65:64]} + {2'b00, !meta_reg[3][M_PLAIN] && !low_zero};
 
   always @(posedge clk) begin
     if (!rst_n) begin
