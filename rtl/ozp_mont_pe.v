@@ -371,7 +371,8 @@ module ozp_mont_pe #(
   // which needs no carry chain ahead of the column 0 carry.
   assign low_sum = {2'b00, t3_reg} + {1'b0, ab_low3_reg};
   assign low_zero = ((t3_reg ^ ab_low3_reg[63:0]) == {t3_reg[62:0] | ab_low3_reg[62:0], 1'b0});
-  assign carry_u = {1'b0, low_sum[65:64]} + {2'b00, !meta_reg[3][M_PLAIN] && !low_zero};
+  assign carry_u = {1'b0, low_sum[65:64]} +
+                   {2'b00, !meta_reg[3][M_PLAIN] && !low_zero};
 
   always @(posedge clk) begin
     if (!rst_n) begin
