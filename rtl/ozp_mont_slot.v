@@ -787,7 +787,8 @@ module ozp_mont_slot #(
   // one bank per product parity, and a product issues only after the one two
   // before it has been written. A product counts as written only when the
   // check has compared the words the port took with its residue, so a
-  // read-back detection always comes before chain_done.
+  // read-back detection always comes before chain_done. A flush in the cycle
+  // that the last product counts as written ends the chain without chain_done.
   assign wr_prod = cnt_written_reg[1:0];
   assign wr_begin    = active && !wr_busy_reg && !wr_closing_reg &&
                        (cnt_checked_reg != cnt_written_reg);
@@ -818,7 +819,7 @@ module ozp_mont_slot #(
       wr_valid1_reg  <= wr_read;
       if (wr_skip) begin
         cnt_written_reg <= cnt_written_reg + 1'b1;
-        chain_done_reg  <= tbl_last[wr_prod];
+        chain_done_reg  <= tbl_last[wr_prod] && !flush;
       end else if (wr_begin) begin
         wr_busy_reg   <= 1'b1;
         wr_idx_reg    <= 8'd0;
@@ -838,7 +839,7 @@ module ozp_mont_slot #(
       if (wr_closing_reg && check_wr_done) begin
         wr_closing_reg  <= 1'b0;
         cnt_written_reg <= cnt_written_reg + 1'b1;
-        chain_done_reg  <= tbl_last[wr_prod];
+        chain_done_reg  <= tbl_last[wr_prod] && !flush;
       end
     end
   end

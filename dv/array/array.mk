@@ -12,7 +12,8 @@ ARRAY_PES          := 8 2
 ARRAY_SVA          := dv/sva/ozp_array_chk.sv dv/sva/ozp_store_port_chk.sv dv/sva/ozp_ram_2p_chk.sv \
                       dv/sva/ozp_mont_check_sva.sv $(ARRAY_DIR)/ozp_array_ring_chk.sv \
                       $(ARRAY_DIR)/ozp_array_binds.sv $(ARRAY_DIR)/check_cases.sv
-ARRAY_SVA          += $(ARRAY_DIR)/ozp_array_prm_drop.sv $(ARRAY_DIR)/ozp_array_idle_probe.sv
+ARRAY_SVA          += $(ARRAY_DIR)/ozp_array_prm_drop.sv $(ARRAY_DIR)/ozp_array_idle_probe.sv \
+                      $(ARRAY_DIR)/ozp_array_written_probe.sv
 ARRAY_VFLAGS       := --cc --exe --build -O2 --build-jobs 2 --assert \
                       --x-assign unique --x-initial unique +incdir+rtl
 SVA_SELFTEST       := dv/sva/selftest/ozp_chk_harness.sv dv/sva/ozp_axi_master_chk.sv \

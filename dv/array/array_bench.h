@@ -86,6 +86,7 @@ struct FlushPlan {
   int delay = 0;          // cycles after that
   bool check_busy = false;
   bool withdraw = false;  // drop a presented command in the flush cycle, as the sequencer does
+  bool at_last_written = false;  // flush in the cycle the last product counts as written
   uint64_t due_cycle = 0;
   bool due_known = false;
 };
@@ -177,6 +178,13 @@ class Bench {
   void answer_late_after(int reads) { late_read_countdown_ = reads; }
   void withdraw_command_once() { withdraw_once_ = true; }
 
+  // From the bound probe, in the low half of the cycle
+  void note_last_written(int s) {
+    last_written_now_ |= 1u << s;
+    last_written_cycle_[s] = cycle_;
+  }
+  uint64_t last_written_cycle(int s) const { return last_written_cycle_[s]; }
+
   // RESET
   void reset(int cycles) {
     in_reset_ = true;
@@ -263,6 +271,7 @@ class Bench {
 
   // ONE CLOCK CYCLE
   void step() {
+    last_written_now_ = 0;
     top_->clk = 0;
     top_->eval();
     context_->timeInc(1);
@@ -389,6 +398,10 @@ class Bench {
       SlotState& slot = slots_[s];
       FlushPlan& plan = slot.flush;
       if (!plan.armed || !slot.active || in_reset_) continue;
+      if (plan.at_last_written) {
+        if ((last_written_now_ >> s) & 1u) flush |= 1u << s;
+        continue;
+      }
       if (!plan.due_known && slot.active->accepted >= plan.after_product) {
         plan.due_known = true;
         plan.due_cycle = cycle_ + plan.delay;
@@ -729,6 +742,8 @@ class Bench {
   int late_read_countdown_ = 0;
   bool withdraw_once_ = false;
   uint32_t cmd_waiting_ = 0;
+  uint32_t last_written_now_ = 0;
+  uint64_t last_written_cycle_[kNumSlot] = {};
   int bank_priority_ = 0;
   bool in_reset_ = false;
   bool first_after_reset_ = false;

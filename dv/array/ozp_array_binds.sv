@@ -102,3 +102,15 @@ bind ozp_mont_array ozp_array_idle_probe #(
     .slot_written_ok({g_slot[1].u_slot.u_issue.inj_ok, g_slot[0].u_slot.u_issue.inj_ok}),
     .slot_holds     (slot_holds)
 );
+
+// LAST PRODUCT WRITTEN
+bind ozp_mont_array ozp_array_written_probe u_written_probe (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .written({g_slot[1].u_slot.wr_skip ||
+              (g_slot[1].u_slot.wr_closing_reg && g_slot[1].u_slot.check_wr_done),
+              g_slot[0].u_slot.wr_skip ||
+              (g_slot[0].u_slot.wr_closing_reg && g_slot[0].u_slot.check_wr_done)}),
+    .last   ({g_slot[1].u_slot.tbl_last[g_slot[1].u_slot.wr_prod],
+              g_slot[0].u_slot.tbl_last[g_slot[0].u_slot.wr_prod]})
+);

@@ -49,6 +49,15 @@ extern "C" void ozp_array_idle(int cause, int count) {
     idle_log.push_back({idle_bench->cycle() - kIdleLag, cause, count});
 }
 
+// LAST PRODUCT WRITTEN, FROM THE BOUND PROBE
+namespace {
+Bench* written_bench = nullptr;  // set while a case aims at that cycle
+}  // namespace
+
+extern "C" void ozp_array_last_written(int slot) {
+  if (written_bench != nullptr) written_bench->note_last_written(slot);
+}
+
 namespace {
 
 // CHAIN RECIPES
@@ -206,7 +215,7 @@ const char* const kCaseNames[] = {
     "single_products", "keep_sources", "range_check", "lengths", "both_slots", "modexp",
     "flush_mid_chain", "flush_alone", "flush_edges", "reset_mid_traffic", "row_rate",
     "busy_interleaved_17", "busy_interleaved_33", "measure", "checkers_fire",
-    "lost_row_parameters"};
+    "lost_row_parameters", "flush_last_written"};
 
 struct Suite {
   VerilatedContext* context;
@@ -473,6 +482,68 @@ void test_flush_edges(Suite& suite, Bench& bench, int len) {
   }
   bench.slot(0).flush_latency.clear();
   report(suite, bench, "flush_edges");
+}
+
+// A flush in the cycle in which the last product counts as written ends the chain without
+// chain_done, on either slot, whether that product writes its result or not. The same chain run
+// first without the flush must give chain_done in the next cycle, which checks the probe's aim.
+// The other slot runs a chain meanwhile, and the flushed slot then runs one more.
+void test_flush_written(Suite& suite, Bench& bench, int len) {
+  Rng& rng = bench.rng();
+  bench.set_backpressure(20);
+  written_bench = &bench;
+  for (int s = 0; s < kNumSlot; s++) {
+    for (bool dst : {true, false}) {
+      std::string label = std::string(dst ? "written_dst" : "written_skip") + std::to_string(s);
+      auto make = [&](const std::string& name) {
+        ChainBuilder builder(rng, new_modulus(rng, len), s, s, name);
+        int x = builder.add_data(random_below(rng, builder.mod().n));
+        builder.add_product(kAStore, x, kBStage, x, true, false, false);
+        builder.add_product(kAResult, -1, kBPrev, -1, false, false, false);
+        builder.add_product(kAResult, -1, kBPrev, -1, dst, false, false);
+        return builder.finish();
+      };
+
+      // without the flush
+      auto control = make(label + "_control");
+      bench.enqueue(s, control);
+      bench.run(chain_budget({control}));
+      uint64_t written = bench.last_written_cycle(s);
+      if (!control->done || written < control->start_cycle)
+        bench.fail("%s: control chain done %d, last product written at cycle %llu", label.c_str(),
+                   control->done, static_cast<unsigned long long>(written));
+      else if (control->done_cycle != written + 1)
+        bench.fail("%s: chain_done %lld cycles after the last product counted as written, not 1",
+                   label.c_str(),
+                   static_cast<long long>(control->done_cycle) - static_cast<long long>(written));
+
+      // flushed in that cycle
+      auto victim = make(label);
+      auto next = make(label + "_after");
+      auto other = squaring_chain(rng, new_modulus(rng, len), 2 + s, 1 - s, 6, label + "_other");
+      bench.slot(s).flush.armed = true;
+      bench.slot(s).flush.at_last_written = true;
+      bench.enqueue(s, victim);
+      bench.enqueue(s, next);
+      bench.enqueue(1 - s, other);
+      bench.run(chain_budget({victim, next, other}));
+      const Product& last = victim->products.back();
+      if (!victim->flushed || victim->done)
+        bench.fail("%s: flushed %d, chain_done %d", label.c_str(), victim->flushed, victim->done);
+      else if (victim->accepted != static_cast<int>(victim->products.size()) ||
+               (dst && last.written_count != len))
+        bench.fail("%s: flushed with %d products accepted and %d result words written",
+                   label.c_str(), victim->accepted, last.written_count);
+      if (!next->done || !other->done)
+        bench.fail("%s: next chain done %d, other slot's chain done %d", label.c_str(), next->done,
+                   other->done);
+      bench.slot(s).flush = FlushPlan();
+    }
+  }
+  written_bench = nullptr;
+  bench.slot(0).flush_latency.clear();
+  bench.slot(1).flush_latency.clear();
+  report(suite, bench, "flush_last_written");
 }
 
 // Reset in mid-traffic, then START in the first cycle after reset.
@@ -778,6 +849,7 @@ void run_suite(Suite& suite, Rng& rng, bool full, bool measure_only) {
     test_measure(suite, bench);
   if (suite.wanted({"checkers_fire"})) test_checkers(suite, bench);
   if (suite.wanted({"lost_row_parameters"})) test_lost_parameters(suite, bench);
+  if (suite.wanted({"flush_last_written"})) test_flush_written(suite, bench, kNumPe >= 8 ? 17 : 9);
   // the source coverage needs the whole suite
   if (!suite.cases.empty()) return;
   printf("  products checked: %llu\n", static_cast<unsigned long long>(bench.checked_products_));

@@ -303,7 +303,8 @@ module ozp_mont_deadline_sva (
     input wire       start_parity,
     input wire       late,
     input wire [1:0] running_reg,
-    input wire [1:0] expired_reg
+    input wire [1:0] expired_reg,
+    input wire       entry_expired_reg
 );
 
   // A product of one parity starts only after the one two before it has
@@ -312,9 +313,11 @@ module ozp_mont_deadline_sva (
   assert property (@(posedge clk) disable iff (!rst_n || clear) start |-> !running_reg[start_parity])
   else $error("deadline timer %0d restarted while it runs", start_parity);
 
+  // The entry timer raises late as well as the two product timers
   a_late_expired :
-  assert property (@(posedge clk) disable iff (!rst_n) late |-> expired_reg != 2'b00)
-  else $error("deadline late without an expired timer");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late |-> expired_reg != 2'b00 || entry_expired_reg)
+  else $error("deadline late without an expired product or entry timer");
 
   a_late_once :
   assert property (@(posedge clk) disable iff (!rst_n) late |=> !late)

@@ -48,11 +48,20 @@ module ozp_opstore_chk (
     end
   end
 
+  // Cleared in reset as the design's error registers are, because one reset
+  // edge would otherwise carry power-up values into the first compare.
   always @(posedge clk) begin
-    scrub_hit_reg   <= scrub_hit_by_ctx;
-    ctx_pipe_reg[0] <= read_ctx;
-    for (port = 1; port < LATENCY; port = port + 1) begin
-      ctx_pipe_reg[port] <= ctx_pipe_reg[port-1];
+    if (!rst_n) begin
+      scrub_hit_reg <= {NUM_CTX{1'b0}};
+      for (port = 0; port < LATENCY; port = port + 1) begin
+        ctx_pipe_reg[port] <= {(NUM_PORT * NUM_CTX) {1'b0}};
+      end
+    end else begin
+      scrub_hit_reg   <= scrub_hit_by_ctx;
+      ctx_pipe_reg[0] <= read_ctx;
+      for (port = 1; port < LATENCY; port = port + 1) begin
+        ctx_pipe_reg[port] <= ctx_pipe_reg[port-1];
+      end
     end
   end
 
