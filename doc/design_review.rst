@@ -158,6 +158,10 @@ Found during the build
      - high
      - A result deadline per slot and product: the last result word must arrive within (L + 16)(L + 74) cycles of row 0's entry, or LENGTH. The bound covers the worst sharing with at least 19 % to spare. A product stopped before row 0 enters is caught by an entry timer, which runs while the slot holds work and gives LENGTH after twice that budget without a take, row 0 entry, last result word or written product.
      - array unit case ``result_row_flip``, ``fault_last_row``, ``fault_entry_stall`` (loader state upset with work queued)
+   * - A flush (abort, ring reset or detection) in the cycle that a chain's last product counts as written was followed by a ``chain_done`` pulse from the flushed slot. The sequencer had already released the slot, so no engine saw it, but the rule that a flushed chain gives no ``chain_done`` was broken.
+     - low
+     - The load of ``chain_done`` is gated with the flush.
+     - array unit case ``flush_last_written``
 
 Review of detection and recovery
 ================================

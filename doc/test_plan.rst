@@ -227,6 +227,15 @@ L·max(4, L/8), and the busy fraction, steady state and whole run, of two
 interleaved 17-word chains, two interleaved 33-word chains, a 33-word chain
 beside a 17-word chain, and one chain alone at L = 17, 33 and 65.
 
+``flush_last_written`` flushes each slot in exactly the cycle in which its
+chain's last product counts as written, once for a last product that writes its
+result and once for one that does not. No ``chain_done`` may follow, and the
+slot must then run a new chain while the other slot's chain finishes. A small
+bound probe (``dv/array/ozp_array_written_probe.sv``) reports that cycle to the
+testbench. Each flushed chain is run first without the flush, and its
+``chain_done`` must come in the next cycle, which checks the probe's aim at the
+port.
+
 A probe bound into the array (``dv/array/ozp_array_idle_probe.sv``) sorts each
 idle element-cycle of these runs by the cause of its hole, and the test prints
 the counts per product. A hole is tagged where it is made and keeps its tag as
@@ -429,7 +438,7 @@ RETRIED, and CNT_RETRY counts it.
      - an array detection or a watchdog expiry, one detection count, OK with RETRIED, the next job on the ring, every context zero when idle (listed as failing: the flip is masked where it now lands)
    * - ``fault_row_count_late``, ``fault_row_count_skip2``
      - the same flip 3,000 cycles later, and the same count flipped from 32 to 34
-     - as ``fault_row_count`` (``fault_row_count_skip2`` is listed as failing on the entry timer's assertion ``a_late_expired``)
+     - as ``fault_row_count``, and ``fault_row_count_skip2`` must give a LENGTH detection, which its entry timer raises
    * - ``fault_last_row``
      - result-row flag set on the element that begins row 31 of a product, in the cycle after the row's first beat (the only cycle in which ``row1_reg`` names that row, and the flag is read for the row's later beats), so the row's later beats leave as result beats
      - as above

@@ -165,7 +165,7 @@ says otherwise. Each names the make target that measured it.
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 95.7 % (12 jobs, 1,191,853 cycles) | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
 | Top-level CI set and fault cases (`ci.list`, `fault.list`) | 184 passed, 0 failed, 4 listed known failures (`crt_target_2048`, `fault_load_split_addr`, `fault_row_count`, `fault_row_count_skip2`) | | `make test-top` |
-| Array unit test (`NUM_PE` 8 and 2, checker self-test) | 78 passed, 0 failed | | `make test-array` |
+| Array unit test (`NUM_PE` 8 and 2, checker self-test) | 80 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
 | Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 8 of 8 result-changing flips caught | 99.9 % | `make test-faults` |
 | Coverage of `make test`'s top-level, array and ALU runs | lines 5,168 / 5,176 (99.8 %), branches 1,611 / 1,628 (99.0 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
@@ -310,9 +310,6 @@ before this release's changes), slack in ps as worst / total:
   the loads, where it is masked (right result, OK, no detection). The same
   flip 3,000 cycles later is detected (`fault_row_count_late`). Its aim has
   not been derived again.
-- `fault_row_count_skip2` fails and is listed: a flip of the same count from
-  32 to 34 fires the entry timer's bound assertion `a_late_expired`, which is
-  not yet analysed.
 - With seed osprey at `NUM_PE` 2, the array unit case `element0_beat_extra`
   sees its detection 5 cycles after the flip against its bound of 4, because
   the added beat carries a stale first flag and is caught at the next beat.
