@@ -294,4 +294,14 @@ CrtSpec crt_spec(const CrtKey& key, const BigNum& c, unsigned window, uint8_t fl
 // builds the descriptor.
 Descriptor build_crt(Bench& bench, Placer& placer, const CrtSpec& spec);
 
+// MODEXP of s full words with a random odd modulus, base and x_bits exponent
+Descriptor random_modexp(Bench& bench, Placer& placer, unsigned s, unsigned window, unsigned x_bits, bool r2n);
+
+// Cycle allowance of one job from its sizes
+uint64_t job_cycles(const Descriptor& d);
+
+// Nonzero words of each context, read through the store access module. Only
+// the NUM_PE 8 build has that module, and elsewhere this returns false.
+bool context_dirty_words(Bench& bench, std::array<unsigned, 4>* dirty);
+
 }  // namespace tb

@@ -2720,6 +2720,21 @@ unsigned test_check_flip(const Case& c) {
 
 }  // namespace
 
+namespace tb {
+
+bool context_dirty_words(Bench& bench, std::array<unsigned, 4>* dirty) {
+  request_dump();
+  for (unsigned i = 0; i < 4 && dump_pending(); i++) bench.tick();
+  if (dump_pending()) {
+    hub.dump_wanted.fill(false);
+    return false;
+  }
+  for (unsigned ctx = 0; ctx < 4; ctx++) (*dirty)[ctx] = nonzero_words(ctx, nullptr);
+  return true;
+}
+
+}  // namespace tb
+
 void register_fault_tests() {
   test_registry()["fault_row_count"] = test_row_count;
   test_registry()["fault_lost_row"] = test_lost_row;

@@ -2372,6 +2372,19 @@ void register_top_tests() {
   test_registry()["crt_rings"] = test_crt_rings;
 }
 
+namespace tb {
+
+Descriptor random_modexp(Bench& bench, Placer& placer, unsigned s, unsigned window, unsigned x_bits, bool r2n) {
+  JobSpec spec = long_job(bench.rng(), s, x_bits);
+  spec.window = window;
+  spec.r2n = r2n;
+  return build(bench, placer, spec);
+}
+
+uint64_t job_cycles(const Descriptor& d) { return job_allowance(d); }
+
+}  // namespace tb
+
 extern "C" void ozp_phase_step(int ctx, int state, int step) {
   if (phase_log.bench) phase_log.steps.push_back({phase_log.bench->cycle(), ctx, state, step});
 }
