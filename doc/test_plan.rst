@@ -114,6 +114,14 @@ class and interrupt enable.
   random jobs each in flight.
 * ``reset_*`` reset the block and the memory model in mid-traffic, and the
   first register access is made in the first cycle after reset.
+* ``reset_one_cycle`` holds ``rst_n`` low for one rising edge of ``clk`` from
+  random initial state, and ``reset_one_cycle_busy`` does so with jobs of four
+  rings in flight. Each then runs a MODEXP and a CRT job.
+* ``crt_abort_sweep`` runs a CRT job whose qinv is one too large from reset once
+  per offset, with CMD.ABORT at each cycle from 70 to 30 before the middle of its
+  two-attempt span. Every run ends ABORTED with no result byte, and four MODEXP
+  jobs after it must take every context. It is run on both array sizes
+  (``TB_NUM_PE=2`` for the layout build).
 * ``fold_mix`` submits two FOLD jobs and an R²-absent job together on three
   rings, and ``share_*`` a 4,096-bit job beside a stream of 256-bit jobs.
 
