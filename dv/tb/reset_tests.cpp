@@ -61,11 +61,16 @@ void wait_contexts_zero(Bench& bench, const std::string& when) {
 }
 
 // Register state right after a block reset
-void check_reset_values(Bench& bench) {
+void check_reset_values(Bench& bench, uint64_t reset_end) {
+  const uint32_t cycles = bench.reg_read(R_CYCLE_LO);
+  if (cycles > bench.last_read_accept() - reset_end + 1)
+    bench.fail("CYCLE_LO reads " + std::to_string(cycles) + " at " + std::to_string(bench.last_read_accept() - reset_end) +
+               " cycles after reset");
   for (unsigned ring = 0; ring < 8; ring++) {
-    for (uint32_t offset : {RR_SQ_TAIL, RR_SQ_HEAD, RR_CQ_HEAD, RR_CQ_TAIL, RR_CTRL, RR_STATUS}) {
-      uint32_t value = bench.reg_read(ring_reg(ring, offset));
-      if (value)
+    for (uint32_t offset : {RR_SQ_BASE_LO, RR_SQ_BASE_HI, RR_CQ_BASE_LO, RR_CQ_BASE_HI, RR_SIZE, RR_CTRL, RR_STATUS,
+                            RR_SQ_TAIL, RR_SQ_HEAD, RR_CQ_HEAD, RR_CQ_TAIL}) {
+      const uint32_t value = bench.reg_read(ring_reg(ring, offset)), expected = offset == RR_SIZE ? 0x0101 : 0;
+      if (value != expected)
         bench.fail("ring " + std::to_string(ring) + " register +" + hex(offset) + " is " + hex(value) + " after reset");
     }
   }
@@ -85,7 +90,7 @@ void check_reset_values(Bench& bench) {
 void reset_and_init(Bench& bench, unsigned cycles) {
   const uint64_t reset_end = bench.cycle() + cycles;
   bench.reset(cycles, true);
-  check_reset_values(bench);
+  check_reset_values(bench, reset_end);
   const uint64_t start = bench.cycle();
   uint32_t status = bench.reg_read(R_STATUS);
   if (status & 2) bench.fail("STATUS.INIT_DONE reads 1 right after reset, before the scrub");
@@ -103,8 +108,10 @@ struct SweepSetup {
   unsigned ring;
   unsigned latency;
   CrtSpec spec;
-  std::vector<unsigned> follow_bits;  // exponent bits of the jobs after the abort, one per ring
+  unsigned follow_bits;  // exponent bits of the jobs after the abort
 };
+
+const unsigned kFollowRings = 4;
 
 BenchOptions sweep_options(const Case& c) {
   BenchOptions o;
@@ -136,19 +143,19 @@ void accept_abort_counts(Bench& bench, const Job& job, uint32_t* verify, uint32_
   if (*retry) bench.expect_fault(R_CNT_RETRY);
 }
 
-// After the abort, ring 3 is enabled again and every ring of the setup takes
-// one MODEXP. Four jobs in flight at once hold every context, the aborted one
+// After the abort, the aborted ring is enabled again and rings 0 to 3 take one
+// MODEXP each. Four jobs in flight at once hold every context, the aborted one
 // included, so its reuse passes the bound checker of clean contexts.
 void run_follow_jobs(Bench& bench, const SweepSetup& setup) {
   Placer placer(bench, false, 0x0000000300000000ull);
   std::vector<int> ids;
-  for (unsigned ring = 0; ring < setup.follow_bits.size(); ring++) {
+  for (unsigned ring = 0; ring < kFollowRings; ring++) {
     if (ring != setup.ring) bench.setup_ring(ring, ring_at(ring));
   }
   bench.set_ring_enable(setup.ring, true);
-  for (unsigned i = 0; i < setup.follow_bits.size(); i++) {
-    const unsigned ring = (setup.ring + i) % unsigned(setup.follow_bits.size());
-    ids.push_back(bench.add_job(ring, tb::random_modexp(bench, placer, 1, 2, setup.follow_bits[i], true),
+  for (unsigned i = 0; i < kFollowRings; i++) {
+    const unsigned ring = (setup.ring + i) % kFollowRings;
+    ids.push_back(bench.add_job(ring, tb::random_modexp(bench, placer, 1, 2, setup.follow_bits, true),
                                 "MODEXP after the abort, ring " + std::to_string(ring)));
   }
   if (!bench.run_jobs(open_cycles(bench))) return;
@@ -167,8 +174,8 @@ struct SweepResult {
   unsigned errors = 0;
 };
 
-// One run of the job from reset. With a command cycle, counted from the
-// descriptor's AR handshake, CMD.ABORT is handshaken there.
+// One run of the job from reset. With abort set, CMD.ABORT is handshaken
+// command_at cycles after the descriptor's AR handshake.
 SweepResult sweep_run(const Case& c, const SweepSetup& setup, bool abort, uint64_t fetch_expected,
                       uint64_t command_at) {
   SweepResult result;
@@ -242,7 +249,7 @@ SweepResult sweep_run(const Case& c, const SweepSetup& setup, bool abort, uint64
 // middle of the span.
 unsigned test_crt_abort_sweep(const Case& c) {
   SweepSetup setup;
-  setup.ring = unsigned(c.get("ring", 3));
+  setup.ring = std::min(unsigned(c.get("ring", 3)), kFollowRings - 1);
   setup.latency = unsigned(c.get("latency", 30));
   const long before_first = c.get("from", 70), before_last = c.get("to", 30);
 
@@ -256,8 +263,7 @@ unsigned test_crt_abort_sweep(const Case& c) {
   key.qinv = BigNum::mod(BigNum::add(key.qinv, BigNum(1)), key.p);
   setup.spec = crt_spec(key, BigNum::random_below(key.n, operands), unsigned(c.get("w", 3)),
                         FLAG_R2N | FLAG_R2P | FLAG_R2Q);
-  for (unsigned ring = 0; ring < 4; ring++) setup.follow_bits.push_back(unsigned(c.get("followbits", 128)));
-  setup.ring = std::min(setup.ring, 3u);
+  setup.follow_bits = unsigned(c.get("followbits", 128));
 
   SweepResult reference = sweep_run(c, setup, false, 0, 0);
   printf("    reference: p %u bits, q %u bits, descriptor AR at cycle %llu, two attempts span %llu cycles\n",
