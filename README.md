@@ -125,10 +125,10 @@ Set `COVERAGE=0` for plain models, which build faster. Verilator builds use
 ccache when it is installed, so a mutant rebuild takes about a minute.
 
 The CI command is `bash .ci/run`, which installs the packages and runs
-`make lint`, `make elab`, the `registers` case on the `NUM_PE` 2 build,
-`make test`, `make coverage`, `make formal`, `make equiv` and the mutant runs,
-printing the wall time of each step. The
-mutant table is `dv/mutants/mutants.tsv`, with each row's catching case and
+`make lint`, `make elab`, `make test`, `make coverage`, the `registers`,
+`crt_abort_sweep` and one-cycle reset cases on the `NUM_PE` 2 build,
+`make formal`, `make equiv` and the mutant runs, printing the wall time of
+each step. The mutant table is `dv/mutants/mutants.tsv`, with each row's catching case and
 time-out. Its lines were drawn with shuf by `scripts/mutant_draw.py`. A row
 leaves the table only when its line is gone from the RTL, and later draws only
 add rows. After RTL edits, `scripts/mutant_lines.py` moves the rows' line
