@@ -226,7 +226,7 @@ this release:
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
-| `ozp_mont_pe` (eight in the array), on 5615b81 | 105,625 | | −49.1 |
+| `ozp_mont_pe` (eight in the array), on 8f6c9fb | 105,707 | | +38.6 |
 | `ozp_mont_check` (two in the array) | 7,860 | | +347.2 |
 | `ozp_mont_slot` (two in the array) | 16,499 | 11 | +255.4 |
 | `ozp_mont_wrap` | 11,520 | 6 | +72.7 |
@@ -284,11 +284,8 @@ before this release's changes), slack in ps as worst / total:
   64 partial-product rows, not a pipeline of 16×16 tiles. The quotient unit and
   the two low-half units form q_i beside the column, because with two
   multipliers the row-to-row skew would exceed D = 4 (architecture note,
-  Processing element). `make synth-unit UNIT=ozp_mont_pe` on 5615b81 gives
-  105,625 cells per element, 94,604 of them in the five multipliers.
-- `make synth-unit UNIT=ozp_mont_pe` misses 575 MHz on 5615b81 with a worst
-  slack of −49.1 ps, on two endpoints from `ab_low3_reg` to `carry_u_reg` (the
-  column-0 carry of stage 3). The target exits with an error for it.
+  Processing element). `make synth-unit UNIT=ozp_mont_pe` on 8f6c9fb gives
+  105,707 cells per element, 94,598 of them in the five multipliers.
 - Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
   `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
   hardened through `BLOCKS` while the element uses it at two widths
