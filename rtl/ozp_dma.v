@@ -94,6 +94,8 @@ module ozp_dma (
     // CONTEXT STATUS
     output wire [`OZP_NUM_CTX-1:0] ctx_busy,
     output wire [`OZP_NUM_CTX-1:0] ctx_burst,
+    output wire [`OZP_NUM_CTX-1:0] ld_other,   // oldest load belongs to another context
+    output wire [`OZP_NUM_CTX-1:0] st_other,   // store in progress belongs to another context
     input  wire [`OZP_NUM_CTX-1:0] ctx_drop,
     output wire                    dma_idle,
 
@@ -135,6 +137,64 @@ module ozp_dma (
   // Every transaction uses ID 0, so the returned IDs carry no information.
   wire          unused_ids = &{1'b0, m_axi_bid, m_axi_rid};
 
+  // DROPPED REQUESTS
+  // A load or store of a stopped context still waiting at its port is taken at
+  // once and answered without a burst, so the drain never waits behind another
+  // context's transfer. The answer goes out in the first cycle in which the
+  // unit behind the port gives none.
+  wire          ld_drop;
+  wire          ld_unit_valid;
+  wire          ld_unit_ready;
+  reg           ld_skip_reg;
+  reg  [CW-1:0] ld_skip_ctx_reg;
+  wire          st_drop;
+  wire          st_unit_valid;
+  wire          st_unit_ready;
+  reg           st_skip_reg;
+  reg  [CW-1:0] st_skip_ctx_reg;
+  wire          unpack_rsp_valid;
+  wire [CW-1:0] unpack_rsp_ctx;
+  wire          unpack_rsp_err;
+  wire          store_rsp_valid;
+  wire [CW-1:0] store_rsp_ctx;
+  wire [   1:0] store_rsp_status;
+
+  assign ld_drop       = ctx_drop[ld_req_ctx];
+  assign ld_unit_valid = ld_req_valid && !ld_drop;
+  assign ld_req_ready  = ld_drop ? (rst_n && !ld_skip_reg) : ld_unit_ready;
+  assign st_drop       = ctx_drop[st_req_ctx];
+  assign st_unit_valid = st_req_valid && !st_drop;
+  assign st_req_ready  = st_drop ? (rst_n && !st_skip_reg) : st_unit_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_skip_reg     <= 1'b0;
+      ld_skip_ctx_reg <= {CW{1'b0}};
+      st_skip_reg     <= 1'b0;
+      st_skip_ctx_reg <= {CW{1'b0}};
+    end else begin
+      if (ld_req_valid && ld_drop && !ld_skip_reg) begin
+        ld_skip_reg     <= 1'b1;
+        ld_skip_ctx_reg <= ld_req_ctx;
+      end else if (!unpack_rsp_valid) begin
+        ld_skip_reg <= 1'b0;
+      end
+      if (st_req_valid && st_drop && !st_skip_reg) begin
+        st_skip_reg     <= 1'b1;
+        st_skip_ctx_reg <= st_req_ctx;
+      end else if (!store_rsp_valid) begin
+        st_skip_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign ld_rsp_valid  = unpack_rsp_valid || ld_skip_reg;
+  assign ld_rsp_ctx    = unpack_rsp_valid ? unpack_rsp_ctx : ld_skip_ctx_reg;
+  assign ld_rsp_err    = unpack_rsp_valid && unpack_rsp_err;
+  assign st_rsp_valid  = store_rsp_valid || st_skip_reg;
+  assign st_rsp_ctx    = store_rsp_valid ? store_rsp_ctx : st_skip_ctx_reg;
+  assign st_rsp_status = store_rsp_valid ? store_rsp_status : `OZP_DST_DROP;
+
   // READ SIDE
   wire          desc_busy;
   wire          load_valid;
@@ -175,8 +235,8 @@ module ozp_dma (
       .desc_rsp_err   (desc_rsp_err),
       .desc_busy      (desc_busy),
       .desc_issued    (desc_issued),
-      .ld_req_valid   (ld_req_valid),
-      .ld_req_ready   (ld_req_ready),
+      .ld_req_valid   (ld_unit_valid),
+      .ld_req_ready   (ld_unit_ready),
       .ld_req_ctx     (ld_req_ctx),
       .ld_req_haddr   (ld_req_haddr),
       .ld_req_bytes   (ld_req_bytes),
@@ -241,9 +301,9 @@ module ozp_dma (
       .port_addr_sum  (port_addr_sum),
       .ld_done        (ld_done),
       .ld_done_ctx    (ld_done_ctx),
-      .ld_rsp_valid   (ld_rsp_valid),
-      .ld_rsp_ctx     (ld_rsp_ctx),
-      .ld_rsp_err     (ld_rsp_err),
+      .ld_rsp_valid   (unpack_rsp_valid),
+      .ld_rsp_ctx     (unpack_rsp_ctx),
+      .ld_rsp_err     (unpack_rsp_err),
       .ld_rsp_det     (ld_rsp_det)
   );
 
@@ -279,8 +339,8 @@ module ozp_dma (
       .cpl_rsp_valid(cpl_rsp_valid),
       .cpl_rsp_err  (cpl_rsp_err),
       .cpl_busy     (cpl_busy),
-      .st_req_valid (st_req_valid),
-      .st_req_ready (st_req_ready),
+      .st_req_valid (st_unit_valid),
+      .st_req_ready (st_unit_ready),
       .st_req_ctx   (st_req_ctx),
       .st_req_src   (st_req_src),
       .st_req_words (st_req_words),
@@ -288,9 +348,9 @@ module ozp_dma (
       .st_req_haddr_par(st_req_haddr_par),
       .st_req_bytes (st_req_bytes),
       .st_req_res   (st_req_res),
-      .st_rsp_valid (st_rsp_valid),
-      .st_rsp_ctx   (st_rsp_ctx),
-      .st_rsp_status(st_rsp_status),
+      .st_rsp_valid (store_rsp_valid),
+      .st_rsp_ctx   (store_rsp_ctx),
+      .st_rsp_status(store_rsp_status),
       .st_released  (st_released),
       .store_busy   (store_busy),
       .store_ctx    (store_ctx),
@@ -462,7 +522,7 @@ module ozp_dma (
         if (!rst_n) begin
           load_det_reg[d] <= 1'b0;
         end else begin
-          load_det_reg[d] <= (load_det_reg[d] || ar_cmd_err[d] || (ld_rsp_det && (ld_rsp_ctx == DET_ID))) &&
+          load_det_reg[d] <= (load_det_reg[d] || ar_cmd_err[d] || (ld_rsp_det && (unpack_rsp_ctx == DET_ID))) &&
               !ctx_drop[d];
         end
       end
@@ -474,13 +534,20 @@ module ozp_dma (
   // CONTEXT STATUS
   // Loads are counted from acceptance to the cycle before ld_rsp, so the busy
   // bit falls in the cycle the response is given.
-  reg [2:0] load_count_reg[0:NC-1];
+  reg  [   2:0] load_count_reg[0:NC-1];
+  wire          head_valid;
+  wire [CW-1:0] head_ctx;
   genvar c;
+
+  // Loads are served in the order they were taken, so the unpacker's load, or
+  // else the head of the load queue, is the oldest one.
+  assign head_valid = !load_ready || load_valid;
+  assign head_ctx   = load_ready ? load_ctx : ld_done_ctx;
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_ctx
       localparam [CW-1:0] CTX_ID = c;
-      wire load_inc = ld_req_valid && ld_req_ready && (ld_req_ctx == CTX_ID);
+      wire load_inc = ld_unit_valid && ld_unit_ready && (ld_req_ctx == CTX_ID);
       wire load_dec = ld_done && (ld_done_ctx == CTX_ID);
 
       always @(posedge clk) begin
@@ -492,6 +559,8 @@ module ozp_dma (
       end
 
       assign ctx_busy[c] = (load_count_reg[c] != 3'd0) || (store_busy && (store_ctx == CTX_ID));
+      assign ld_other[c] = head_valid && (head_ctx != CTX_ID);
+      assign st_other[c] = store_busy && (store_ctx != CTX_ID);
 
       // An AR and an AW of one context in the same cycle give two pulses, the
       // second one in a later cycle without a burst. A store has at most five

@@ -22,6 +22,10 @@ module ozp_exp_ctx #(
     output wire [31:0] wd_bound,
     input  wire        wd_taken,
     output wire        wd_count_en,
+    input  wire        dma_ld_other,  // the DMA's oldest load is another context's
+    input  wire        dma_st_other,  // the DMA's store in progress is another context's
+    input  wire        ld_rsp_other,
+    input  wire        st_rsp_other,
 
     // OPERAND LOADS
     output wire                    ld_req,
@@ -217,6 +221,10 @@ module ozp_exp_ctx #(
   wire alu_state;
   wire running;
   reg wd_count_en_reg;  // the fault manager's count enable, one cycle late
+  reg [3:0] ahead_reg;  // answers to other contexts since the last own DMA step
+  wire ld_open;
+  wire st_open;
+  wire dma_wait;
   wire drain_clear;
   wire chain_busy;
   wire [1:0] eng_slot_wait;
@@ -387,6 +395,25 @@ module ozp_exp_ctx #(
   // WATCHDOG AND STATUS OUTPUTS
   assign running = ((state_reg >= S_LOAD) && (state_reg <= S_HOLD)) || (state_reg == S_CRT) ||
       (state_reg == S_FOLD);
+
+  // A load or store that waits behind another context's transfer in the DMA
+  // stops the count. At most 15 answers to other contexts may pass between two
+  // own steps of the wait, more than the channel and the DMA hold ahead of it,
+  // so a wait for a request that was lost still runs into the bound.
+  assign ld_open = ld_req | (ld_count_reg != 4'd0);
+  assign st_open = st_req | st_out_reg;
+  assign dma_wait = ((ld_open & dma_ld_other) | (st_open & dma_st_other)) & (ahead_reg != 4'd15);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_reg <= 4'd0;
+    end else if (!(ld_open | st_open) | (ld_req & ld_taken) | ld_rsp | (st_req & st_taken) | st_rsp) begin
+      ahead_reg <= 4'd0;
+    end else if (((ld_open & ld_rsp_other) | (st_open & st_rsp_other)) & (ahead_reg != 4'd15)) begin
+      ahead_reg <= ahead_reg + 4'd1;
+    end
+  end
+
   // The enable is registered because the CRT program's ALU request is a deep
   // path and the fault manager adds a 32-bit count behind it. Counting one
   // cycle late moves no expiry by more than a cycle.
@@ -395,7 +422,7 @@ module ozp_exp_ctx #(
       wd_count_en_reg <= 1'b0;
     end else begin
       wd_count_en_reg <= running & ~(|eng_slot_wait) & ~(alu_req & ~alu_sent_reg) & ~alu_wait_reg &
-          ~fm_stop;
+          ~fm_stop & ~dma_wait;
     end
   end
 

@@ -40,6 +40,8 @@ module ozp_exp_seq (
     input  wire [  `OZP_CTX_W-1:0] st_rsp_ctx,
     input  wire [             1:0] st_rsp_status,
     input  wire [`OZP_NUM_CTX-1:0] dma_ctx_busy,
+    input  wire [`OZP_NUM_CTX-1:0] dma_ld_other,
+    input  wire [`OZP_NUM_CTX-1:0] dma_st_other,
 
     // AUXILIARY ALU
     output wire                      alu_req_valid,
@@ -208,6 +210,10 @@ module ozp_exp_seq (
           .st_rsp       (st_rsp_valid && (st_rsp_ctx == c)),
           .st_rsp_status(st_rsp_status),
           .dma_busy     (dma_ctx_busy[c]),
+          .dma_ld_other (dma_ld_other[c]),
+          .dma_st_other (dma_st_other[c]),
+          .ld_rsp_other (ld_rsp_valid && (ld_rsp_ctx != c)),
+          .st_rsp_other (st_rsp_valid && (st_rsp_ctx != c)),
           .alu_req      (alu_req[c]),
           .alu_op       (alu_op),
           .alu_len      (alu_len),

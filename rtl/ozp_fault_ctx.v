@@ -97,7 +97,7 @@ module ozp_fault_ctx (
   wire              late_hit;
   wire              orphan;
   wire [      32:0] bound_sum;
-  wire [      32:0] start_sum;
+  wire [      33:0] start_sum;
 
   // POOL
   // An allocation always makes the context busy, also one that meets a scrub
@@ -289,9 +289,11 @@ module ozp_fault_ctx (
   assign rel_grant = grant_reg;
 
   // WATCHDOG
-  // A burst in the cycle of wd_start is added to the new bound.
+  // Before wd_start the bound register holds the allowance of the attempt's
+  // bursts so far, from the allocation or from the stop that leads to the
+  // retry. wd_start adds it, with a burst of the same cycle, to the new bound.
   assign bound_sum = {1'b0, bound_reg} + {1'b0, wd_allow};
-  assign start_sum = {1'b0, wd_bound} + {1'b0, dma_burst ? wd_allow : 32'd0};
+  assign start_sum = {2'b0, wd_bound} + {2'b0, bound_reg} + {2'b0, dma_burst ? wd_allow : 32'd0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -301,12 +303,14 @@ module ozp_fault_ctx (
     end else begin
       if (wd_start && ((job_state == JOB_IDLE) || (job_state == JOB_RETRY))) begin
         count_reg <= 32'd0;
-        bound_reg <= start_sum[32] ? 32'hffff_ffff : start_sum[31:0];
+        bound_reg <= (start_sum[33:32] != 2'd0) ? 32'hffff_ffff : start_sum[31:0];
       end else begin
         if ((job_state == JOB_RUN) && wd_count_en && !expired_reg) begin
           count_reg <= count_reg + 32'd1;
         end
-        if (dma_burst) begin
+        if (alloc || (job_state == JOB_STOP)) begin
+          bound_reg <= 32'd0;
+        end else if (dma_burst) begin
           bound_reg <= bound_sum[32] ? 32'hffff_ffff : bound_sum[31:0];
         end
       end

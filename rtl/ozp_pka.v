@@ -180,6 +180,8 @@ module ozp_pka #(
   wire [               1:0] st_stage_sec;
   wire [            NC-1:0] dma_ctx_busy;
   wire [            NC-1:0] dma_burst;
+  wire [            NC-1:0] dma_ld_other;
+  wire [            NC-1:0] dma_st_other;
   wire [            NC-1:0] ctx_drop;
 
   // AUXILIARY ALU
@@ -432,6 +434,8 @@ module ozp_pka #(
       .st_stage_sec  (st_stage_sec),
       .ctx_busy      (dma_ctx_busy),
       .ctx_burst     (dma_burst),
+      .ld_other      (dma_ld_other),
+      .st_other      (dma_st_other),
       .ctx_drop      (ctx_drop),
       .dma_idle      (dma_idle),
       .sreq_valid    (sp_req_valid[`OZP_SP_DMA]),
@@ -556,6 +560,8 @@ module ozp_pka #(
       .st_rsp_ctx    (st_rsp_ctx),
       .st_rsp_status (st_rsp_status),
       .dma_ctx_busy  (dma_ctx_busy),
+      .dma_ld_other  (dma_ld_other),
+      .dma_st_other  (dma_st_other),
       .alu_req_valid (alu_req_valid),
       .alu_req_ready (alu_req_ready),
       .alu_req_op    (alu_req_op),

@@ -97,6 +97,8 @@ module ozp_fault_ctx_live #(
   reg  [ 1:0] attempts_reg;
   reg  [ 1:0] retries_reg;
   reg  [ 1:0] bursts_reg;
+  reg  [ 1:0] early_bursts_reg;
+  reg  [15:0] early_reg;  // allowance of the bursts before the attempt's start
   reg  [15:0] attempt_bound_reg;  // bound of this attempt with its bursts
   reg  [15:0] first_bound_reg;  // the same of the first attempt
   reg  [15:0] counted_reg;  // counted cycles of this attempt
@@ -107,6 +109,7 @@ module ozp_fault_ctx_live #(
   wire        running = attempt_reg && !stop;
   wire        job_ends = end_job || st_released || release_ctx;
   wire        credit = running && dma_burst;
+  wire        early_credit = (may_start_reg || retry) && dma_burst && !wd_start;
   wire        waiting = stop && dma_busy;  // drain held by the bus
 
   // ENVIRONMENT
@@ -181,11 +184,25 @@ module ozp_fault_ctx_live #(
     assume (wd_bound < BOUND_MAX);
     assume (wd_allow < ALLOW_MAX);
     assume (!credit || (bursts_reg < BURST_MAX));
+    assume (!(early_credit || (wd_start && dma_burst)) || (early_bursts_reg < BURST_MAX));
     if (stop && (stop_age_reg >= DRAIN)) begin
       assume (seq_drained && !dma_busy);
     end
     if (restarting_reg && (retry_age_reg >= RESTART)) begin
       assume (wd_start);
+    end
+  end
+
+  // EARLY ALLOWANCE
+  // Bursts between the allocation, or the retry, and the attempt's start add
+  // to the bound loaded at the start.
+  always @(posedge clk) begin
+    if (!rst_n || alloc || release_ctx || stop || wd_start) begin
+      early_bursts_reg <= 2'd0;
+      early_reg        <= 16'd0;
+    end else if (early_credit) begin
+      early_bursts_reg <= early_bursts_reg + 2'd1;
+      early_reg        <= early_reg + wd_allow[15:0];
     end
   end
 
@@ -216,8 +233,8 @@ module ozp_fault_ctx_live #(
       attempt_reg       <= 1'b1;
       attempts_reg      <= open_reg ? attempts_reg + 2'd1 : 2'd1;
       retries_reg       <= open_reg ? retries_reg : 2'd0;
-      bursts_reg        <= dma_burst ? 2'd1 : 2'd0;
-      attempt_bound_reg <= wd_bound[15:0] + (dma_burst ? wd_allow[15:0] : 16'd0);
+      bursts_reg        <= early_bursts_reg + (dma_burst ? 2'd1 : 2'd0);
+      attempt_bound_reg <= wd_bound[15:0] + early_reg + (dma_burst ? wd_allow[15:0] : 16'd0);
       first_bound_reg   <= open_reg ? attempt_bound_reg : 16'd0;
       counted_reg       <= 16'd0;
       idle_reg          <= 16'd0;
@@ -335,6 +352,12 @@ module ozp_fault_ctx_live #(
         assert ((count < bound + 32'd2) || u_dut.expired_reg);
       end
       assert (bursts_reg <= BURST_MAX);
+      assert (early_bursts_reg <= BURST_MAX);
+      assert (early_reg <= early_bursts_reg * (ALLOW_MAX - 1));
+      assert (may_start_reg || ((early_reg == 16'd0) && (early_bursts_reg == 2'd0)));
+      if (((job == JOB_IDLE) && owned_reg) || (job == JOB_RETRY)) begin
+        assert (bound == {16'd0, early_reg});
+      end
       assert (attempt_bound_reg < BOUND_MAX + bursts_reg * ALLOW_MAX);
       assert (first_bound_reg < BOUND_MAX + BURST_MAX * ALLOW_MAX);
 

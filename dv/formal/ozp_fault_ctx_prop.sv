@@ -1,4 +1,4 @@
-// Harness of one fault-manager context: scrub before reuse, and a job that counts past its bound is stopped.
+// Harness of one fault-manager context: scrub before reuse, and the watchdog stops a job once it counts past its bound and never before.
 `include "ozp_defs.vh"
 
 module ozp_fault_ctx_prop #(
@@ -114,12 +114,26 @@ module ozp_fault_ctx_prop #(
     assume (!wd_start || may_start_reg);
   end
 
-  // The watchdog proof runs with short bounds and no bursts, so the count stays small.
+  // The watchdog proof runs with short bounds and at most three short
+  // allowances before each start, so the count stays small.
+  reg [1:0] early_bursts_reg;
+  reg [7:0] early_reg;  // allowance of the bursts before the start
+
   always @(*) begin
     if (CHECK_WDOG) begin
       assume (wd_bound < 32'd64);
-      assume (wd_allow == 32'd0);
-      assume (!dma_burst);
+      assume (wd_allow < 32'd16);
+      assume (!dma_burst || (may_start_reg && (early_bursts_reg != 2'd3)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || alloc || release_ctx || stop || wd_start) begin
+      early_bursts_reg <= 2'd0;
+      early_reg        <= 8'd0;
+    end else if (dma_burst) begin
+      early_bursts_reg <= early_bursts_reg + 2'd1;
+      early_reg        <= early_reg + wd_allow[7:0];
     end
   end
 
@@ -144,7 +158,7 @@ module ozp_fault_ctx_prop #(
       counted_reg <= 32'd0;
     end else if (wd_start && !active_reg) begin
       active_reg  <= 1'b1;
-      bound_reg   <= wd_bound;
+      bound_reg   <= wd_bound + {24'd0, early_reg} + (dma_burst ? wd_allow : 32'd0);
       counted_reg <= 32'd0;
     end else if (active_reg && wd_count_en) begin
       counted_reg <= counted_reg + 32'd1;
@@ -160,6 +174,7 @@ module ozp_fault_ctx_prop #(
     end
     if (CHECK_WDOG && !init_reg && rst_n) begin
       assert (!active_reg || (counted_reg <= bound_reg + 32'd3));
+      assert (!(active_reg && u_dut.expired_reg) || (counted_reg > bound_reg));
     end
   end
 

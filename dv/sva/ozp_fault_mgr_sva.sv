@@ -72,15 +72,17 @@ module ozp_fault_mgr_sva #(
     // JOB BOUND
     // A job runs from its first wd_start to fm_end, to the release of its
     // result or to the release of the context. Its clock stops only while an
-    // attempt runs with the count disabled (a wait for a slot or ALU grant)
-    // and while a drain waits for the bus, which the specification does not
-    // bound.
+    // attempt runs with the count disabled (a wait for a slot, an ALU grant or
+    // another context's transfer) and while a drain waits for the bus, which
+    // the specification does not bound. An attempt's bound takes the allowance
+    // of its bursts from the allocation, or from the stop before a retry, on.
     logic        open_reg;
     logic        attempt_reg;
     logic        restarting_reg;
     logic [ 1:0] attempts_reg;
     logic [15:0] stop_age_reg;
     logic [15:0] retry_age_reg;
+    logic [39:0] early_reg;  // allowance of the bursts before wd_start
     logic [39:0] attempt_bound_reg;  // bound of this attempt with its bursts
     logic [39:0] first_bound_reg;
     logic [39:0] counted_reg;
@@ -105,6 +107,7 @@ module ozp_fault_mgr_sva #(
         attempts_reg      <= 2'd0;
         stop_age_reg      <= 16'd0;
         retry_age_reg     <= 16'd0;
+        early_reg         <= 40'd0;
         attempt_bound_reg <= 40'd0;
         first_bound_reg   <= 40'd0;
         counted_reg       <= 40'd0;
@@ -125,6 +128,12 @@ module ozp_fault_mgr_sva #(
           retry_age_reg <= retry_age_reg + 16'd1;
         end
 
+        if ((ctx_alloc && (ctx_alloc_id == c)) || fm_stop[c] || start) begin
+          early_reg <= 40'd0;
+        end else if (dma_burst[c]) begin
+          early_reg <= early_reg + {8'd0, cfg_wd_allow};
+        end
+
         if (job_ends) begin
           open_reg    <= 1'b0;
           attempt_reg <= 1'b0;
@@ -132,7 +141,7 @@ module ozp_fault_mgr_sva #(
           open_reg          <= 1'b1;
           attempt_reg       <= 1'b1;
           attempts_reg      <= open_reg ? attempts_reg + 2'd1 : 2'd1;
-          attempt_bound_reg <= {8'd0, wd_bound};
+          attempt_bound_reg <= {8'd0, wd_bound} + early_reg + (dma_burst[c] ? {8'd0, cfg_wd_allow} : 40'd0);
           first_bound_reg   <= open_reg ? attempt_bound_reg : 40'd0;
           counted_reg       <= 40'd0;
           job_clock_reg     <= open_reg ? job_clock_reg + 40'd1 : 40'd0;
