@@ -156,6 +156,7 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     delayed_reads_ += extra != 0;
     reads_.push_back({first, pins.arlen + 1, cycle + latency + extra, 0, extra != 0});
     if (reads_.size() > max_reads_) max_reads_ = reads_.size();
+    max_bursts_ = std::max<uint64_t>(max_bursts_, reads_.size() + writes_.size());
     listener_->on_ar(pins.araddr, pins.arlen + 1, cycle);
   }
   ar_wait_ = pins.arvalid && !pins.arready ? ar_wait_ + 1 : 0;
@@ -168,8 +169,14 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     last_aw_wait = aw_wait_;
     check_address("AW", pins.awaddr, pins.awlen, pins.awsize, pins.awburst, pins.awid,
                   pins.awlock, pins.awcache, pins.awprot, pins.awqos, cycle);
-    writes_.push_back({pins.awaddr & ~uint64_t(kBeatBytes - 1), pins.awlen + 1, cycle + latency, 0,
-                       RESP_OKAY});
+    uint64_t due = cycle + (write_latency >= 0 ? unsigned(write_latency) : latency);
+    if (b_hold_.armed && !b_hold_.started && b_hold_.matches(pins.awaddr)) {
+      b_hold_.started = true;
+      b_hold_.start = cycle;
+      due = std::max(due, cycle + b_hold_.cycles);
+    }
+    writes_.push_back({pins.awaddr & ~uint64_t(kBeatBytes - 1), pins.awlen + 1, due, 0, RESP_OKAY});
+    max_bursts_ = std::max<uint64_t>(max_bursts_, reads_.size() + writes_.size());
     listener_->on_aw(pins.awaddr, pins.awlen + 1, cycle);
   }
   aw_wait_ = pins.awvalid && !pins.awready ? aw_wait_ + 1 : 0;
@@ -241,4 +248,27 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
   ar_ready_ = offer(0, bp_.ar_ready);
   aw_ready_ = offer(1, bp_.aw_ready);
   w_ready_ = offer(2, bp_.w_ready);
+  const bool ar_waiting = pins.arvalid && !pins.arready;
+  const bool aw_waiting = pins.awvalid && !pins.awready;
+
+  // While a hold is armed, AWREADY rises only for an AW already waiting, so
+  // that the chosen AW always meets it low in its first VALID cycle.
+  if (aw_hold_.armed) {
+    if (!aw_hold_.started && aw_waiting && aw_hold_.matches(pins.awaddr)) {
+      aw_hold_.started = true;
+      aw_hold_.start = cycle;
+    }
+    if (!aw_hold_.started) aw_ready_ = aw_ready_ && aw_waiting;
+    else if (cycle + 1 < aw_hold_.start + aw_hold_.cycles) aw_ready_ = false;
+    else aw_hold_.armed = false;
+  }
+
+  // one burst at a time, AR and AW taking turns when both wait
+  if (one_burst) {
+    const bool idle_now = reads_.empty() && writes_.empty();
+    const bool take_write = aw_waiting && (!ar_waiting || write_turn_);
+    ar_ready_ = ar_ready_ && idle_now && ar_waiting && !take_write;
+    aw_ready_ = aw_ready_ && idle_now && take_write;
+    if (ar_ready_ || aw_ready_) write_turn_ = ar_ready_;
+  }
 }

@@ -63,6 +63,17 @@ struct ReadDelay {
   unsigned bursts = 0;  // bursts it still holds, 0 for every burst
 };
 
+// AWREADY held low from the first cycle of a chosen AW's VALID, or one
+// burst's BVALID withheld from its AW handshake, for a number of cycles
+struct WriteHold {
+  uint64_t low = 0, high = 0;  // AW addresses [low, high), the next AW when empty
+  uint64_t cycles = 0;
+  bool armed = false;
+  bool started = false;
+  uint64_t start = 0;  // cycle the hold began
+  bool matches(uint64_t addr) const { return low == high || (addr >= low && addr < high); }
+};
+
 class MemListener {
  public:
   virtual ~MemListener() = default;
@@ -96,6 +107,12 @@ class AxiMem {
   uint32_t beat_resp(uint64_t beat_addr, bool is_read) const;
   bool range_has_error(uint64_t addr, uint64_t length, bool is_read) const;
   unsigned latency = 100;
+  int write_latency = -1;  // AW handshake to BVALID, -1 for latency
+  bool one_burst = false;  // next AR or AW only after the last R beat or B of the previous burst
+  void hold_aw_ready(uint64_t low, uint64_t high, uint64_t cycles) { aw_hold_ = {low, high, cycles, true}; }
+  void hold_b_valid(uint64_t low, uint64_t high, uint64_t cycles) { b_hold_ = {low, high, cycles, true}; }
+  const WriteHold& aw_hold() const { return aw_hold_; }
+  const WriteHold& b_hold() const { return b_hold_; }
 
   // CYCLE INTERFACE
   void reset();
@@ -103,6 +120,7 @@ class AxiMem {
   void edge(const AxiPins& pins, uint64_t cycle, bool in_reset);
   bool idle() const { return reads_.empty() && writes_.empty(); }
   uint64_t max_reads_outstanding() const { return max_reads_; }
+  uint64_t max_bursts_outstanding() const { return max_bursts_; }  // reads and writes together
   unsigned last_ar_wait = 0, last_aw_wait = 0;  // VALID cycles before the handshake
 
  private:
@@ -147,7 +165,9 @@ class AxiMem {
 
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> writes_;
-  uint64_t max_reads_ = 0;
+  uint64_t max_reads_ = 0, max_bursts_ = 0;
+  WriteHold aw_hold_, b_hold_;
+  bool write_turn_ = false;  // one_burst: AW goes first when both wait
 
   // slave outputs of the current cycle
   bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <random>
@@ -478,6 +479,77 @@ struct Recorder : MemListener {
   void on_error(uint64_t, const std::string& text) override { errors.push_back(text); }
 };
 
+// One burst driven at the memory's pins, with the cycles of its address
+// handshake and of its last R beat or its B
+struct PinBurst {
+  bool write;
+  uint64_t addr;
+  unsigned beats;
+  uint64_t offer_at;  // first cycle of AxVALID
+  uint64_t w_at = 0;  // first cycle of WVALID
+  uint64_t accepted = 0, ended = 0;
+  bool done = false;
+};
+
+// Offers the bursts in order on each channel, with RREADY and BREADY always
+// high. Returns the most bursts seen between handshake and end at once.
+unsigned drive_bursts(AxiMem& mem, std::vector<PinBurst>& bursts, uint64_t cycles) {
+  std::vector<size_t> reads, writes;
+  for (size_t i = 0; i < bursts.size(); i++) (bursts[i].write ? writes : reads).push_back(i);
+  size_t next_ar = 0, next_aw = 0, next_w = 0, next_r = 0, next_b = 0;
+  unsigned w_beat = 0, r_beat = 0, open = 0, most = 0;
+  AxiPins p;
+  for (uint64_t cycle = 0; cycle < cycles; cycle++) {
+    mem.drive(p);
+    PinBurst* ar = next_ar < reads.size() && cycle >= bursts[reads[next_ar]].offer_at ? &bursts[reads[next_ar]] : nullptr;
+    PinBurst* aw = next_aw < writes.size() && cycle >= bursts[writes[next_aw]].offer_at ? &bursts[writes[next_aw]] : nullptr;
+    PinBurst* w = next_w < next_aw && cycle >= bursts[writes[next_w]].w_at ? &bursts[writes[next_w]] : nullptr;
+    p.arvalid = ar;
+    p.araddr = ar ? ar->addr : 0;
+    p.arlen = ar ? ar->beats - 1 : 0;
+    p.awvalid = aw;
+    p.awaddr = aw ? aw->addr : 0;
+    p.awlen = aw ? aw->beats - 1 : 0;
+    p.arsize = p.awsize = 4;
+    p.arburst = p.awburst = 1;
+    p.arcache = p.awcache = 2;
+    p.wvalid = w;
+    p.wstrb = 0xffff;
+    p.wlast = w && w_beat + 1 == w->beats;
+    p.rready = p.bready = true;
+    if (ar && p.arready) {
+      ar->accepted = cycle;
+      next_ar++;
+      open++;
+    }
+    if (aw && p.awready) {
+      aw->accepted = cycle;
+      next_aw++;
+      open++;
+    }
+    if (w && p.wready && ++w_beat == w->beats) {
+      w_beat = 0;
+      next_w++;
+    }
+    if (p.rvalid && next_r < reads.size() && ++r_beat == bursts[reads[next_r]].beats) {
+      PinBurst& done = bursts[reads[next_r++]];
+      done.ended = cycle;
+      done.done = true;
+      r_beat = 0;
+      open--;
+    }
+    if (p.bvalid && next_b < writes.size()) {
+      PinBurst& done = bursts[writes[next_b++]];
+      done.ended = cycle;
+      done.done = true;
+      open--;
+    }
+    most = std::max(most, open);
+    mem.edge(p, cycle, false);
+  }
+  return most;
+}
+
 unsigned memory_selftest(const Case& c) {
   Counter counter;
   Recorder recorder;
@@ -560,6 +632,89 @@ unsigned memory_selftest(const Case& c) {
     counter.check(held.delayed_reads() == 1, "one burst counted as held");
     counter.check(held.last_delayed_beat() == answered[1], "last held beat cycle");
     counter.check(held_recorder.errors.empty(), "held reads raised no protocol error");
+  }
+
+  // write response latency: from the AW handshake by default, its own when
+  // set, and never before the last W beat
+  {
+    Recorder r;
+    AxiMem m(c.seed() + 3, &r);
+    std::vector<PinBurst> bursts = {{true, 0x6000, 2, 0}, {false, 0x6100, 1, 0}};
+    drive_bursts(m, bursts, 400);
+    counter.check(bursts[0].done && bursts[0].ended == bursts[0].accepted + 100,
+                  "default B " + std::to_string(bursts[0].ended - bursts[0].accepted) + " cycles after AW, not the latency of 100");
+    m.write_latency = 20;
+    bursts = {{true, 0x6000, 2, 0}, {false, 0x6100, 1, 0}, {true, 0x6200, 1, 0, 80}};
+    drive_bursts(m, bursts, 400);
+    counter.check(bursts[0].done && bursts[0].ended == bursts[0].accepted + 20,
+                  "B " + std::to_string(bursts[0].ended - bursts[0].accepted) + " cycles after AW with a write latency of 20");
+    counter.check(bursts[1].done && bursts[1].ended >= bursts[1].accepted + 100, "read answered before the latency of 100");
+    counter.check(bursts[2].done && bursts[2].ended == 81, "B not just after a late last W beat");
+    counter.check(r.errors.empty(), "write latency traffic raised a protocol error");
+  }
+
+  // one burst at a time: every address handshake follows the end of the
+  // burst before it, while the same traffic overlaps without the mode
+  for (bool serial : {false, true}) {
+    Recorder r;
+    AxiMem m(c.seed() + 4, &r);
+    m.latency = 30;
+    m.write_latency = 10;
+    m.one_burst = serial;
+    std::vector<PinBurst> bursts = {{false, 0x7000, 4, 0}, {true, 0x7100, 2, 0}, {false, 0x7200, 1, 0},
+                                    {true, 0x7300, 1, 0},  {false, 0x7400, 2, 0}};
+    unsigned most = drive_bursts(m, bursts, 1000);
+    std::vector<PinBurst> order = bursts;
+    std::sort(order.begin(), order.end(), [](const PinBurst& a, const PinBurst& b) { return a.accepted < b.accepted; });
+    bool after_end = true, all_done = true;
+    for (size_t i = 0; i < order.size(); i++) {
+      all_done &= order[i].done;
+      if (i) after_end &= order[i].accepted > order[i - 1].ended;
+    }
+    counter.check(all_done, "bursts left open with one_burst " + std::to_string(serial));
+    if (serial) {
+      counter.check(most == 1 && m.max_bursts_outstanding() == 1,
+                    std::to_string(most) + " bursts open at once with one burst at a time");
+      counter.check(after_end, "an address accepted before the previous burst ended");
+    } else {
+      counter.check(most > 1, "bursts never overlap without one_burst");
+    }
+    counter.check(r.errors.empty(), "one-burst traffic raised a protocol error");
+  }
+
+  // AWREADY held from the first VALID cycle of the chosen AW, other AWs
+  // accepted before it and after the hold
+  {
+    Recorder r;
+    AxiMem m(c.seed() + 5, &r);
+    m.write_latency = 5;
+    m.hold_aw_ready(0x8100, 0x8110, 50);
+    std::vector<PinBurst> bursts = {{true, 0x8000, 1, 0}, {true, 0x8100, 1, 10}, {true, 0x8200, 1, 12}};
+    drive_bursts(m, bursts, 300);
+    counter.check(bursts[0].done && bursts[0].accepted <= 2, "AW before the held one not accepted at once");
+    counter.check(m.aw_hold().started && m.aw_hold().start == 10,
+                  "AW hold started at cycle " + std::to_string(m.aw_hold().start) + ", not at the AW's first VALID cycle 10");
+    counter.check(bursts[1].accepted == 60,
+                  "held AW accepted at cycle " + std::to_string(bursts[1].accepted) + ", not at 60");
+    counter.check(bursts[2].done && bursts[2].accepted <= bursts[1].accepted + 2, "AW after the hold not accepted at once");
+    counter.check(r.errors.empty(), "held AWREADY raised a protocol error");
+  }
+
+  // BVALID of the chosen burst withheld from its AW handshake, bursts before
+  // it answered at the latency and bursts behind it after it
+  {
+    Recorder r;
+    AxiMem m(c.seed() + 6, &r);
+    m.write_latency = 10;
+    m.hold_b_valid(0x9100, 0x9110, 300);
+    std::vector<PinBurst> bursts = {{true, 0x9000, 1, 0}, {true, 0x9100, 1, 20}, {true, 0x9200, 1, 25}};
+    drive_bursts(m, bursts, 600);
+    counter.check(bursts[0].done && bursts[0].ended == bursts[0].accepted + 10, "B before the held burst delayed");
+    counter.check(m.b_hold().started && m.b_hold().start == bursts[1].accepted, "B hold not started at the AW handshake");
+    counter.check(bursts[1].done && bursts[1].ended == bursts[1].accepted + 300,
+                  "held B " + std::to_string(bursts[1].ended - bursts[1].accepted) + " cycles after its AW, not 300");
+    counter.check(bursts[2].done && bursts[2].ended > bursts[1].ended, "B behind the held one overtook it");
+    counter.check(r.errors.empty(), "held BVALID raised a protocol error");
   }
 
   // protocol faults must be caught
