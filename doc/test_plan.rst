@@ -79,6 +79,24 @@ runs before a release.
    * - Reset
      - block reset in mid-traffic with the memory reset too, an access in the first cycle after reset, outputs low from the first reset cycle
      - ``reset_*``, ``registers``
+   * - Slow loads
+     - a one-word MODMUL whose operand reads answer 8,000 cycles after AR, at WD_ALLOW 20,000, 1,000,000 and 2^31 − 1, OK without RETRIED, no watchdog or retry count, FAULT clear
+     - ``wdog_slow_load``
+   * - Slow loads in four contexts
+     - a small MODEXP or MODMUL on each of rings 0 to 3, in flight together on the same memory, all OK without a count
+     - ``wdog_four_slow``
+   * - Retry on slow loads
+     - a load check detection in the first attempt of that MODMUL, so that the retry loads again on the slow memory, OK with RETRIED, one residue and one retry count, no watchdog count
+     - ``wdog_retry_slow_load``
+   * - Store behind a held AW
+     - AWREADY held low for 22,000 cycles from ring 0's result AW, an eight-word MODMUL submitted on ring 1 in that cycle, both OK without a watchdog count
+     - ``wdog_held_write``
+   * - Loads queued in the DMA
+     - a memory that takes one burst at a time and answers reads 1,500 cycles after AR, eight MODMUL jobs of 64 and one word on four rings, all OK without a watchdog count
+     - ``wdog_dma_queue``
+   * - Drain behind a held write response
+     - ring 0's result B withheld for 37,000 cycles, CMD.ABORT or CMD.RESET of ring 1's eight-word MODMUL 3,000 cycles later, ABORTED or no record and RESET_DONE, ring 0 OK, no assertion failure, later ring 1 jobs OK
+     - ``drain_held_write_*``
    * - Random traffic
      - random job mixes with backpressure on every channel, MODEXP and MODMUL (``random_*``) and every opcode with FOLD now and then, 2,000 jobs in the regression (``random_all_*``)
      - ``random_*``

@@ -1416,12 +1416,26 @@ FlipJobs setup_flip_case(const Case& c, Bench& bench) {
     spec.a = BigNum::random_below(spec.n, rng);
     spec.b = BigNum::random_below(spec.n, rng);
     d = build(bench, placer, spec, kTargetTag);
+  } else if (c.text("job", "modexp") == "modmul") {
+    JobSpec spec = modexp_spec(rng, unsigned(c.get("s", 1)), 1, 8);
+    spec.opcode = OP_MODMUL;
+    spec.b = BigNum::random_below(spec.n, rng);
+    d = build(bench, placer, spec, kTargetTag);
   } else {
     JobSpec spec = modexp_spec(rng, unsigned(c.get("s", 8)), unsigned(c.get("w", 5)), unsigned(c.get("xbits", 64)));
     spec.r2n = c.get("r2n", 1) != 0;
     d = build(bench, placer, spec, kTargetTag);
   }
   jobs.target = bench.add_job(0, d, c.name + " target");
+
+  // With read= every operand read burst of the target answers that many
+  // cycles after its AR, descriptors after desc= and writes after write=.
+  if (c.get("read", 0) && d.opcode() != OP_CRT) {
+    const uint64_t desc = uint64_t(c.get("desc", 30));
+    bench.mem().latency = unsigned(desc);
+    bench.mem().write_latency = int(c.get("write", 100));
+    bench.mem().add_read_delay({d.ptr(D_PTR_N) & ~4095ull, kDataBase + 0x100000000ull, uint64_t(c.get("read", 0)) - desc});
+  }
 
   for (unsigned ring = 1; ring <= others; ring++) {
     JobSpec spec = modexp_spec(rng, unsigned(c.get("other_s", 8)), 4, unsigned(c.get("other_xbits", 512)));

@@ -9,6 +9,7 @@ void register_alu_fault_tests();
 void register_table_fault_tests();
 void register_ring_fault_tests();
 void register_fm_fault_tests();
+void register_wdog_tests();
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -50,5 +51,6 @@ int main(int argc, char** argv) {
   register_table_fault_tests();
   register_ring_fault_tests();
   register_fm_fault_tests();
+  register_wdog_tests();
   return run_cases(cases, only, stop_on_failure, known);
 }

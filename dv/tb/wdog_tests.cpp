@@ -1,0 +1,353 @@
+#include <algorithm>
+#include <cstdio>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "cases.h"
+#include "ref_openssl.h"
+
+namespace {
+
+using tb::finish;
+using tb::hex;
+using tb::Placer;
+
+const uint64_t kOperandBase = 0x0000000200000000ull;
+const uint64_t kOperandEnd = 0x0000000300000000ull;
+const uint32_t kFaultBit = 1u << 16;
+const uint64_t kJobLimit = 400000;
+
+BenchOptions options(const Case& c) {
+  BenchOptions o;
+  o.seed = c.seed();
+  o.bp = Backpressure();
+  o.trace_jobs = c.get("trace", 0);
+  return o;
+}
+
+// Reset, rings 0 to count - 1 and WD_ALLOW. The global ENABLE is left to the
+// test, so that it can fill the rings first.
+void start(Bench& bench, unsigned rings, uint32_t allow) {
+  bench.reset(8);
+  for (unsigned ring = 0; ring < rings; ring++) bench.setup_ring(ring, tb::ring_at(ring));
+  bench.reg_write(R_WD_ALLOW, allow);
+  const uint32_t seen = bench.reg_read(R_WD_ALLOW);
+  if (seen != allow) bench.fail("WD_ALLOW reads " + std::to_string(seen) + " after a write of " + std::to_string(allow));
+}
+
+// Descriptors answered after `desc` cycles, every operand read burst `read`
+// cycles after its AR and every write after `write`
+void slow_memory(Bench& bench, const Case& c) {
+  const unsigned desc = unsigned(c.get("desc", 30)), read = unsigned(c.get("read", 8000));
+  bench.mem().latency = desc;
+  bench.mem().write_latency = int(c.get("write", 100));
+  bench.mem().add_read_delay({kOperandBase, kOperandEnd, read - desc});
+}
+
+// JOBS
+
+struct JobSpec {
+  uint8_t opcode = OP_MODMUL;
+  unsigned s = 1;
+  unsigned window = 1;
+  unsigned x_bits = 0;  // MODEXP
+  bool r2n = true;
+};
+
+struct PlacedJob {
+  Descriptor desc;
+  BigNum reference;  // from OpenSSL
+};
+
+// Operands from the bench's generator, each string on a page of its own
+PlacedJob place_job(Bench& bench, Placer& placer, const JobSpec& spec) {
+  std::mt19937_64& rng = bench.rng();
+  const size_t length = 8ull * spec.s;
+  BigNum n = BigNum::add(BigNum::random_bits(64 * spec.s - 1, rng), BigNum::power_of_two(64 * spec.s - 1));
+  if (!n.is_odd()) n = BigNum::add(n, BigNum(1));
+  const BigNum a = BigNum::random_below(n, rng), b = BigNum::random_below(n, rng);
+  BigNum x = BigNum::random_bits(spec.x_bits ? spec.x_bits : 1, rng);
+  if (x.is_zero()) x = BigNum(1);
+
+  PlacedJob job;
+  Descriptor& d = job.desc;
+  d.set(D_OPCODE, 1, spec.opcode);
+  d.set(D_FLAGS, 1, spec.r2n ? FLAG_R2N : 0);
+  d.set(D_WINDOW, 1, spec.window);
+  d.set(D_TAG, 4, rng() & 0xffffffff);
+  d.set(D_NWORDS, 2, spec.s);
+  d.set(D_PTR_N, 8, placer.place(n.to_be(length), 3));
+  d.set(D_PTR_A, 8, placer.place(a.to_be(length), 3));
+  if (spec.opcode == OP_MODMUL) {
+    d.set(D_PTR_B, 8, placer.place(b.to_be(length), 3));
+    job.reference = ref::mod_mul(a, b, n);
+  } else {
+    d.set(D_XBITS, 2, spec.x_bits);
+    d.set(D_PTR_X, 8, placer.place(x.to_be((spec.x_bits + 7) / 8), 3));
+    job.reference = ref::mod_exp(a, x, n);
+  }
+  if (spec.r2n) d.set(D_PTR_R2N, 8, placer.place(r_squared(n, spec.s).to_be(length), 3));
+  d.set(D_PTR_RESULT, 8, placer.reserve(length, 5));
+  return job;
+}
+
+std::string job_text(const JobSpec& spec) {
+  std::string text = std::string(spec.opcode == OP_MODMUL ? "MODMUL" : "MODEXP") + " s=" + std::to_string(spec.s);
+  if (spec.opcode == OP_MODEXP) text += " w=" + std::to_string(spec.window) + " X_BITS=" + std::to_string(spec.x_bits);
+  return text + (spec.r2n ? " R2N" : "");
+}
+
+struct Submitted {
+  int id;
+  BigNum reference;
+};
+
+Submitted submit(Bench& bench, Placer& placer, unsigned ring, const JobSpec& spec, const std::string& label) {
+  PlacedJob job = place_job(bench, placer, spec);
+  const int id = bench.add_job(ring, job.desc, label + ", " + job_text(spec));
+  printf("    %s on ring %u: watchdog bound %llu cycles before WD_ALLOW\n", bench.jobs()[id].label.c_str(), ring,
+         (unsigned long long)tb::watchdog_bound(job.desc));
+  return {id, job.reference};
+}
+
+// Every job is in its submission ring and the scrub has ended before ENABLE,
+// so the jobs are fetched as soon as contexts allow.
+void enable_filled(Bench& bench) {
+  bench.run_until([&] { return bench.backlog_empty() && !bench.host_busy(); }, 20000);
+  bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000);
+  bench.enable(true);
+}
+
+// CHECKS
+
+// OK without RETRIED, and the result bytes in memory equal to the model's
+// and to OpenSSL's
+void check_ok(Bench& bench, const Submitted& job) {
+  const Job& seen = bench.jobs()[job.id];
+  if (!seen.completed) {
+    bench.fail(seen.label + ": no completion");
+    return;
+  }
+  printf("    %s: %s, flags %u, CYCLES %u\n", seen.label.c_str(), status_name(seen.record.status), seen.record.flags,
+         seen.record.cycles);
+  if (seen.record.status != ST_OK) bench.fail(seen.label + ": status " + status_name(seen.record.status) + ", expected OK");
+  if (seen.record.flags & 1) bench.fail(seen.label + ": RETRIED set");
+  const size_t length = 8ull * seen.desc.n_words();
+  const std::vector<uint8_t> bytes = bench.mem().read_bytes(seen.desc.ptr(D_PTR_RESULT), length);
+  if (bytes != seen.expect.result) bench.fail(seen.label + ": result in memory differs from the model");
+  if (bytes != job.reference.to_be(length)) bench.fail(seen.label + ": result in memory differs from OpenSSL");
+}
+
+// No watchdog or retry count and INT_STATUS.FAULT clear
+void check_no_fault(Bench& bench, const std::string& when) {
+  const uint32_t watchdog = bench.reg_read(R_CNT_WDOG), retry = bench.reg_read(R_CNT_RETRY);
+  const uint32_t int_status = bench.reg_read(R_INT_STATUS);
+  printf("    %s: CNT_WDOG %u, CNT_RETRY %u, INT_STATUS %s\n", when.c_str(), watchdog, retry, hex(int_status).c_str());
+  if (watchdog) bench.fail(when + ": CNT_WDOG is " + std::to_string(watchdog) + ", expected 0");
+  if (retry) bench.fail(when + ": CNT_RETRY is " + std::to_string(retry) + ", expected 0");
+  if (int_status & kFaultBit) bench.fail(when + ": INT_STATUS.FAULT set");
+}
+
+bool run_all(Bench& bench) { return bench.run_jobs(kJobLimit); }
+
+// SLOW LOADS
+
+// A one-word MODMUL whose operand reads each answer 8,000 cycles after their
+// AR, at each WD_ALLOW of the list
+unsigned test_slow_load(const Case& c) {
+  Bench bench(options(c));
+  const std::vector<long> allowances = c.list("allow", {1000000});
+  start(bench, 1, uint32_t(allowances.front()));
+  slow_memory(bench, c);
+  bench.enable(true);
+  Placer placer(bench, true, kOperandBase);
+  JobSpec spec;
+  spec.s = unsigned(c.get("s", 1));
+  bool ran = true;
+  for (long allow : allowances) {
+    bench.reg_write(R_WD_ALLOW, uint32_t(allow));
+    const std::string when = "WD_ALLOW " + std::to_string(allow);
+    const unsigned held_before = bench.mem().delayed_reads();
+    Submitted job = submit(bench, placer, 0, spec, when);
+    ran = run_all(bench) && ran;
+    printf("    %u operand read bursts held\n", bench.mem().delayed_reads() - held_before);
+    if (bench.mem().delayed_reads() == held_before) bench.fail(when + ": no operand read was slowed");
+    check_ok(bench, job);
+    check_no_fault(bench, when);
+  }
+  return finish(bench, ran);
+}
+
+// Four jobs in four contexts at once on the same slow memory
+unsigned test_four_slow(const Case& c) {
+  Bench bench(options(c));
+  start(bench, 4, uint32_t(c.get("allow", 1000000)));
+  slow_memory(bench, c);
+  Placer placer(bench, true, kOperandBase);
+  std::vector<Submitted> jobs;
+  for (unsigned ring = 0; ring < 4; ring++) {
+    JobSpec spec;
+    spec.s = 1 + ring / 2;
+    if (ring % 2) {
+      spec.opcode = OP_MODEXP;
+      spec.x_bits = 2;
+    }
+    jobs.push_back(submit(bench, placer, ring, spec, "ring " + std::to_string(ring)));
+  }
+  enable_filled(bench);
+  const bool ran = run_all(bench);
+  uint64_t last_fetch = 0, first_end = ~0ull;
+  for (const Submitted& job : jobs) {
+    const Job& seen = bench.jobs()[job.id];
+    last_fetch = std::max(last_fetch, seen.fetch_cycle);
+    first_end = std::min(first_end, seen.cpl_aw_cycle);
+    check_ok(bench, job);
+  }
+  if (last_fetch >= first_end) bench.fail("the four jobs were not in flight together");
+  check_no_fault(bench, "four contexts");
+  return finish(bench, ran);
+}
+
+// A HELD WRITE AND A BUSY DMA
+
+// Two rings on a memory of latency= cycles. A one-word MODMUL runs on ring 0
+// until the hold on its result write begins (AWREADY, or with `response` its
+// B), and in that cycle a MODMUL of s= words is queued on ring 1.
+struct HeldPair {
+  Submitted first, second;
+  uint64_t hold_start = 0;
+};
+
+bool start_held_pair(Bench& bench, const Case& c, Placer& placer, bool response, uint64_t hold, HeldPair* pair) {
+  start(bench, 2, uint32_t(c.get("allow", 1000000)));
+  bench.mem().latency = unsigned(c.get("latency", 60));
+  bench.enable(true);
+  pair->first = submit(bench, placer, 0, JobSpec(), "ring 0");
+  const uint64_t result = bench.jobs()[pair->first.id].desc.ptr(D_PTR_RESULT);
+  if (response) bench.mem().hold_b_valid(result & ~15ull, result + 8, hold);
+  else bench.mem().hold_aw_ready(result & ~15ull, result + 8, hold);
+  const WriteHold& state = response ? bench.mem().b_hold() : bench.mem().aw_hold();
+  if (!bench.run_until([&] { return state.started; }, kJobLimit)) {
+    bench.fail("the hold on ring 0's result write never began");
+    return false;
+  }
+  pair->hold_start = state.start;
+  JobSpec spec;
+  spec.s = unsigned(c.get("s", 8));
+  pair->second = submit(bench, placer, 1, spec, "ring 1");
+  printf("    %s held from cycle %llu for %llu cycles, ring 1 job queued at cycle %llu\n", response ? "BVALID" : "AWREADY",
+         (unsigned long long)state.start, (unsigned long long)hold, (unsigned long long)bench.cycle());
+  return true;
+}
+
+// Ring 0's result AW meets AWREADY low for 22,000 cycles, and a MODMUL is
+// submitted on ring 1 in that cycle. Its store must wait behind the held AW.
+unsigned test_held_write(const Case& c) {
+  Bench bench(options(c));
+  Placer placer(bench, true, kOperandBase);
+  const uint64_t hold = uint64_t(c.get("hold", 22000));
+  HeldPair pair;
+  if (!start_held_pair(bench, c, placer, false, hold, &pair)) return finish(bench, false);
+
+  const bool ran = run_all(bench);
+  const Job& waiting = bench.jobs()[pair.second.id];
+  if (!waiting.fetched || waiting.fetch_cycle >= pair.hold_start + hold)
+    bench.fail("ring 1's job was not fetched while the AW was held");
+  if (waiting.result_started && waiting.result_aw_cycle < pair.hold_start + hold)
+    bench.fail("ring 1's result AW rose at cycle " + std::to_string(waiting.result_aw_cycle) + ", inside the hold");
+  check_ok(bench, pair.first);
+  check_ok(bench, pair.second);
+  check_no_fault(bench, "after both jobs");
+  return finish(bench, ran);
+}
+
+// One burst at a time with slow reads, eight MODMUL jobs on four rings, each
+// ring with a 64-word and a one-word job
+unsigned test_dma_queue(const Case& c) {
+  Bench bench(options(c));
+  start(bench, 4, uint32_t(c.get("allow", 100000)));
+  bench.mem().latency = unsigned(c.get("read", 1500));
+  bench.mem().write_latency = int(c.get("write", 100));
+  bench.mem().one_burst = true;
+  Placer placer(bench, true, kOperandBase);
+  const unsigned large = unsigned(c.get("large", 64));
+  std::vector<Submitted> jobs;
+  for (unsigned job = 0; job < 8; job++) {
+    const unsigned ring = job % 4;
+    JobSpec spec;
+    spec.s = (ring + job / 4) % 2 ? 1 : large;
+    jobs.push_back(submit(bench, placer, ring, spec, "ring " + std::to_string(ring) + " #" + std::to_string(job / 4)));
+  }
+  enable_filled(bench);
+  const bool ran = run_all(bench);
+  if (bench.mem().max_bursts_outstanding() != 1)
+    bench.fail(std::to_string(bench.mem().max_bursts_outstanding()) + " bursts open at once in one-burst mode");
+  for (const Submitted& job : jobs) check_ok(bench, job);
+  check_no_fault(bench, "eight jobs");
+  return finish(bench, ran);
+}
+
+// DRAIN BEHIND A HELD WRITE RESPONSE
+
+// Ring 0's result burst has its B withheld for 37,000 cycles from its AW
+// handshake. A MODMUL submitted on ring 1 in that cycle is aborted (or its
+// ring reset) 3,000 cycles later, before its own result AW, and must drain
+// once the held write has answered. Later jobs on ring 1 run normally.
+unsigned test_drain_held_write(const Case& c) {
+  Bench bench(options(c));
+  Placer placer(bench, true, kOperandBase);
+  const bool ring_reset = c.text("cmd", "abort") == "reset";
+  const uint64_t hold = uint64_t(c.get("hold", 37000)), delay = uint64_t(c.get("delay", 3000));
+  HeldPair pair;
+  if (!start_held_pair(bench, c, placer, true, hold, &pair)) return finish(bench, false);
+
+  bench.run_until([] { return false; }, pair.hold_start + delay - bench.cycle());
+  const Job& victim = bench.jobs()[pair.second.id];
+  if (!victim.fetched) bench.fail("ring 1's job not fetched " + std::to_string(delay) + " cycles into the hold");
+  if (victim.result_started) bench.fail("ring 1's result AW came before the command");
+  if (bench.jobs()[pair.first.id].completed) bench.fail("ring 0's job completed inside the hold");
+  printf("    CMD.%s to ring 1 at cycle %llu\n", ring_reset ? "RESET" : "ABORT", (unsigned long long)bench.cycle());
+  if (ring_reset) {
+    bench.reset_ring(1);
+    bench.wait_reset_done(1, hold + kJobLimit);
+    if (victim.completed) bench.fail("ring 1's job has a completion record after CMD.RESET");
+  } else {
+    bench.abort_ring(1);
+    bench.run_until([&] { return victim.completed; }, hold + kJobLimit);
+    if (!victim.completed) bench.fail("ring 1's job has no completion after CMD.ABORT");
+    else if (victim.record.status != ST_ABORTED)
+      bench.fail(std::string("ring 1's job ended ") + status_name(victim.record.status) + ", expected ABORTED");
+    else printf("    %s: ABORTED, flags %u\n", victim.label.c_str(), victim.record.flags);
+    if (victim.record.flags & 1) bench.fail("ring 1's aborted job has RETRIED set");
+  }
+  printf("    ring 1 stopped job over at cycle %llu\n", (unsigned long long)bench.cycle());
+  bool ran = run_all(bench);
+  check_ok(bench, pair.first);
+
+  // later jobs on ring 1
+  bench.set_ring_enable(1, true);
+  std::vector<Submitted> later;
+  later.push_back(submit(bench, placer, 1, JobSpec{OP_MODMUL, unsigned(c.get("s", 8))}, "ring 1 after"));
+  JobSpec modexp;
+  modexp.opcode = OP_MODEXP;
+  modexp.s = 2;
+  modexp.window = 2;
+  modexp.x_bits = 40;
+  later.push_back(submit(bench, placer, 1, modexp, "ring 1 after"));
+  ran = run_all(bench) && ran;
+  for (const Submitted& job : later) check_ok(bench, job);
+  check_no_fault(bench, "after the later jobs");
+  return finish(bench, ran);
+}
+
+}  // namespace
+
+void register_wdog_tests() {
+  test_registry()["wdog_slow_load"] = test_slow_load;
+  test_registry()["wdog_four_slow"] = test_four_slow;
+  test_registry()["wdog_held_write"] = test_held_write;
+  test_registry()["wdog_dma_queue"] = test_dma_queue;
+  test_registry()["drain_held_write"] = test_drain_held_write;
+}
