@@ -220,10 +220,15 @@ Operand load and result store (sequencer to DMA)
   of the store is written.
 * ``ctx_drop[c]`` also discards the store writes of any load of context *c*
   still in flight. Its responses are still consumed and ``ld_rsp`` still given.
+* A request of context *c* that is still at the port while ``ctx_drop[c]`` is
+  high is taken at once and answered without a burst (``ld_rsp`` without error,
+  or ``st_rsp`` with DROP).
 * ``ctx_busy[c]`` is high while the DMA holds any load or store of context *c*
   that has not been answered. ``ctx_burst[c]`` pulses for every AR or AW issued for
-  context *c*. ``dma_idle`` is high when no command is held and no AXI
-  transaction is outstanding.
+  context *c*. ``ld_other[c]`` is high while the DMA's oldest load belongs to
+  another context, and ``st_other[c]`` while its store in progress does.
+  ``dma_idle`` is high when no command is held and no AXI transaction is
+  outstanding.
 * The staging buffer and its check bits are zeroed after every store.
 * ``st_released[c]`` rises in the cycle the DMA samples ``ctx_drop[c]`` low and
   commits the first AW, so ``ctx_drop`` must come straight from a register.
@@ -555,7 +560,7 @@ Fault manager
      - Job start with its watchdog bound
    * - ``wd_count_en[c]``
      - sequencer
-     - Context has work outstanding and is not waiting for a slot or ALU grant
+     - Context has work outstanding and is not waiting for a slot, an ALU grant or another context's DMA transfer
    * - ``fm_stop[c]``
      - fault manager
      - Stop issuing work and drain
@@ -590,8 +595,10 @@ Fault manager
 On a detection, abort or ring reset the fault manager raises ``fm_stop``. The
 sequencer issues nothing more for that context, flushes its slot, and raises
 ``seq_drained`` once its ALU operation has answered, its slot is free and
-``ctx_busy`` is low. After a fault detection in the job's first attempt the
-fault manager then pulses ``fm_retry``. The sequencer restarts the job with a
+``ctx_busy`` is low. Its requests still waiting at the DMA's ports are answered
+at once, so the drain never waits behind another context's transfer. After a
+fault detection in the job's first attempt the fault manager then pulses
+``fm_retry``. The sequencer restarts the job with a
 new ``wd_start``, from the operands already in the store if the load had
 finished and with a new load otherwise, and marks its ``done`` as retried. In
 every other case (a detection in the second attempt, an abort or a ring reset)
@@ -1520,11 +1527,20 @@ FOLD takes about 15 L + 200 cycles. D_n is the sum of arg + 1 over the job's
 RDBL operations, C the number of chains (one for MODEXP, MODMUL and MULTIEXP,
 one per product with FOLD) and W_io the words loaded plus the s words of the
 result. The two halves of a CRT job are counted as if they ran one after the
-other. The fault manager adds WD_ALLOW for every AXI burst of the job. The count
-runs only while the context has work outstanding and none of its chains waits
-for a slot, and it stops while it waits for an ALU grant. The ALU term covers
-the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after it and
-a five-cycle bank wait on each of its store accesses.
+other. The fault manager adds WD_ALLOW for every AXI burst of the attempt,
+including those issued before the watchdog is armed. The count runs only while
+the context has work outstanding and none of its chains waits for a slot, and it
+stops while the context waits for an ALU grant or while one of its loads or
+stores waits behind another context's load or store in the DMA. The ALU term
+covers the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after
+it and a five-cycle bank wait on each of its store accesses.
+
+The DMA serves loads in the order it takes them and stores one at a time, so the
+context that owns the oldest load, or the store in progress, keeps counting, and
+every burst waited for is credited on its owner. A wait stops the count for at
+most 15 answers to other contexts between two steps of its own. That is more
+than the sequencer's channel and the DMA can hold ahead of it, so a request lost
+to an upset still runs into the bound.
 
 Budgets
 =======

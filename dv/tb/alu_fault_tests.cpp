@@ -600,7 +600,8 @@ unsigned test_scrub_word(const Case& c) {
 // WATCHDOG ALLOWANCE
 
 // A DMA burst of the job's context in the cycle of its wd_start. The bound
-// must be the architecture note's plus one WD_ALLOW.
+// must be the architecture note's plus one WD_ALLOW for that burst and one for
+// every operand read burst before it.
 unsigned test_burst_at_start(const Case& c) {
   Bench bench(tb_options(c));
   UnitScope scope;
@@ -625,9 +626,12 @@ unsigned test_burst_at_start(const Case& c) {
     if (start_cycle && !checked && bench.cycle() > start_cycle && ctx < 2) {
       checked = true;
       const uint64_t bound = (bounds >> (32 * ctx)) & 0xffffffffull;
-      const uint64_t want = tb::watchdog_bound(d) + allow;
-      printf("    wd_start of context %u at cycle %llu with a burst, bound %llu, expected %llu\n", ctx,
-             (unsigned long long)start_cycle, (unsigned long long)bound, (unsigned long long)want);
+      uint64_t early = 0;
+      for (uint64_t at : bench.operand_reads()) early += at < start_cycle;
+      const uint64_t want = tb::watchdog_bound(d) + allow * (early + 1);
+      printf("    wd_start of context %u at cycle %llu with a burst after %llu read bursts, bound %llu, expected %llu\n",
+             ctx, (unsigned long long)start_cycle, (unsigned long long)early, (unsigned long long)bound,
+             (unsigned long long)want);
       if (bound != want) bench.fail("bound " + std::to_string(bound) + " after a burst at wd_start, expected " +
                                     std::to_string(want));
     }

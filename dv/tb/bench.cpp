@@ -566,6 +566,7 @@ void Bench::on_ar(uint64_t addr, unsigned beats, uint64_t cycle) {
       return;
     }
   }
+  operand_reads_.push_back(cycle);
 }
 
 int Bench::job_writing(uint64_t addr) const {

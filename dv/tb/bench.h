@@ -157,6 +157,7 @@ class Bench : public MemListener {
   uint32_t expected_count(uint32_t counter_addr) const { return fault_counts_[(counter_addr - R_CNT_FIRST) / 4]; }
 
   std::vector<Job>& jobs() { return jobs_; }
+  const std::vector<uint64_t>& operand_reads() const { return operand_reads_; }  // AR cycle of each operand burst
   AxiMem& mem() { return mem_; }
   std::mt19937_64& rng() { return rng_; }
 
@@ -228,6 +229,7 @@ class Bench : public MemListener {
   std::vector<Ring> rings_;
   std::vector<Job> jobs_;
   std::deque<WriteBurst> write_bursts_;
+  std::vector<uint64_t> operand_reads_;
   unsigned errors_ = 0;
   bool stuck_ = false;
   int assertion_errors_ = 0;
