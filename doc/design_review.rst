@@ -158,6 +158,18 @@ Found during the build
      - high
      - A result deadline per slot and product: the last result word must arrive within (L + 16)(L + 74) cycles of row 0's entry, or LENGTH. The bound covers the worst sharing with at least 19 % to spare. A product stopped before row 0 enters is caught by an entry timer, which runs while the slot holds work and gives LENGTH after twice that budget without a take, row 0 entry, last result word or written product.
      - array unit case ``result_row_flip``, ``fault_last_row``, ``fault_entry_stall`` (loader state upset with work queued)
+   * - A one-word MODMUL whose operand reads answer 8,000 cycles after AR expires in its first attempt, because the bound loaded at ``wd_start`` dropped the allowance of the bursts issued before it. With a result write of another ring held as well, both attempts expire and the result is lost.
+     - high
+     - The allowance of every burst from the allocation, or from the stop before a retry, is added to the bound at ``wd_start``.
+     - ``wdog_slow_load``, ``wdog_four_slow``, ``wdog_retry_slow_load``, ``wdog_held_write``, ``fault_burst_at_start``; ``make formal`` proof ``fault_ctx_wdog`` (no expiry before the bound)
+   * - A one-word job whose loads queue in the DMA behind 64-word jobs on a memory that serves one burst at a time counts the whole wait without any allowance, and completes FAULT_WATCHDOG after both attempts.
+     - high
+     - The count stops while a load or store of the context waits behind another context's load or store in the DMA, for at most 15 answers to other contexts between two steps of its own.
+     - ``wdog_dma_queue``, ``wdog_held_write``
+   * - A context aborted or reset while its store request waits behind another context's withheld write response drains only after that response, which breaks the drain bound that ``fault_ctx_live`` assumes and fires ``a_drain_bound``.
+     - medium
+     - The DMA takes a stopped context's request from its port at once and answers it without a burst.
+     - ``drain_held_write_abort``, ``drain_held_write_reset``, and ``a_drain_bound`` in every top-level case
 
 Review of detection and recovery
 ================================

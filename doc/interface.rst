@@ -748,10 +748,11 @@ arrives in the same cycle as an abort or ring reset is counted and sets FAULT,
 and the job still ends as aborted. Detections while the context is stopped
 (after an earlier detection, an abort or a ring reset), and detections after
 release other than a staged double-bit error, are not counted and do not set
-FAULT. The watchdog does not count while the context is stopped. CNT_ECC_UNC is
-the exception to all of this, since it counts every store read and staged word
-with a double-bit error and every store access to a context while it is
-scrubbed.
+FAULT. The watchdog does not count while the context is stopped, nor while a
+load or store of the job waits behind another job's transfer in the memory
+master. CNT_ECC_UNC is the exception to all of this, since it counts every
+store read and staged word with a double-bit error and every store access to a
+context while it is scrubbed.
 
 The fault manager keeps two copies of each context's job state, held abort and
 scrub request, with a parity bit on the first copy of the job state. A single

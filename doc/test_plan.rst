@@ -1229,10 +1229,10 @@ closes it. ``run.sh`` prints each proof's time and fails on anything else.
      - a fault-manager context is clean only when a scrub has finished since its last release or reset, and never while allocated
      - ABC PDR, unbounded
    * - ``fault_ctx_wdog``
-     - a job that has counted more than its bound plus three cycles is stopped, with bounds below 64 cycles, no burst allowance and the retry's restart
+     - a job that has counted more than its bound plus three cycles is stopped, and no watchdog expiry comes before the count has passed the bound, with bounds below 64 cycles, up to three allowances below 16 before each start and the retry's restart
      - ABC PDR, unbounded
    * - ``fault_ctx_live``
-     - a job started in a fault-manager context ends within the bounds of its attempts plus the job slack below, is restarted at most once, and ends with a fault or ABORTED status, with bounds below 64 cycles, allowances below 16 and up to three bursts per attempt
+     - a job started in a fault-manager context ends within the bounds of its attempts plus the job slack below, is restarted at most once, and ends with a fault or ABORTED status, with bounds below 64 cycles, allowances below 16 and up to three bursts per attempt, before or after its start
      - Yices k-induction, depth 3, unbounded
    * - ``ring_order``
      - with rings 0 and 1 of four entries in use, software moving its pointers by at most one entry a cycle and every response arbitrary in time, each ring fetches in order, has at most one job open, and completes each fetched descriptor once with its index, in submission order
@@ -1250,8 +1250,9 @@ release of the context (a descriptor rejected by the checks). We count its
 cycles on a job clock, which runs in every cycle after the start except two
 kinds of wait that have no fixed bound:
 
-* an attempt that runs with ``wd_count_en`` low, waiting for a slot or an ALU
-  grant, which the watchdog does not count either;
+* an attempt that runs with ``wd_count_en`` low, waiting for a slot, an ALU
+  grant or another context's transfer in the DMA, which the watchdog does not
+  count either;
 * a stopped context whose bursts are still outstanding (``ctx_busy`` high),
   because the answers come from the bus, whose latency the specification does
   not bound.
@@ -1265,7 +1266,8 @@ The proof assumes two bounded responses from the neighbours:
   R = 8 cycles.
 
 Apart from the bus, a drain waits for the context's ALU operation and its
-flushed slot, and both started with the stop. The longest ALU operation is the
+flushed slot, and both started with the stop. A request of the context still at
+a DMA port is answered within two cycles. The longest ALU operation is the
 RDBL that builds R² at L = 65 (arg = 128 + 65), which answers within
 (arg + 1)(L + 8) + L + 10 = 14,237 cycles. A flushed slot frees within
 4 L + 2 ``NUM_PE`` + 300 = 576 cycles at L = 65 and ``NUM_PE`` = 8, so D
@@ -1277,7 +1279,8 @@ start comes within six cycles.
 
 With these, a job's clock stays within B1 + B2 + 2 (3 + D + 1) + R + 1
 cycles, where B1 and B2 are the bounds of its two attempts, each the
-``wd_bound`` of its start plus WD_ALLOW for every burst of the attempt. Three
+``wd_bound`` of its start plus WD_ALLOW for every burst of the attempt, from
+the allocation or the retry on. Three
 cycles per attempt cover the expiry (two counted cycles past the bound and the
 cycle of ``expired_reg``), and D + 1 the drain with the cycle that leaves the
 stop. A job that is aborted while it waits for its restart drains twice and

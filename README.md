@@ -142,8 +142,8 @@ Proofs in `make formal`:
 | --- | --- | --- |
 | `rr_arb_fair` | the round-robin arbiter grants a held request within N grants | unbounded (PDR) |
 | `fault_ctx_scrub` | a context is handed out only after a scrub that finished after its last release | unbounded (PDR) |
-| `fault_ctx_wdog` | a job that counts past its watchdog bound is stopped | unbounded (PDR), bounds below 64 cycles |
-| `fault_ctx_live` | a started job ends within its two attempts' watchdog bounds plus 2 (3 + D + 1) + R + 1 cycles (drain D = 16,384, restart R = 8), is restarted at most once, and ends with a fault or ABORTED status when it does not release a result (an uncorrectable staged word after release is left out) | unbounded (k-induction, depth 3), bounds below 64 cycles |
+| `fault_ctx_wdog` | a job that counts past its watchdog bound is stopped, and never before, with the allowance of bursts issued before the start | unbounded (PDR), bounds below 64 cycles |
+| `fault_ctx_live` | a started job ends within its two attempts' watchdog bounds plus 2 (3 + D + 1) + R + 1 cycles (drain D = 16,384 cycles in which the DMA holds nothing of the context, restart R = 8), is restarted at most once, and ends with a fault or ABORTED status when it does not release a result (an uncorrectable staged word after release is left out) | unbounded (k-induction, depth 3), bounds below 64 cycles |
 | `ring_order` | rings 0 and 1 fetch in order and complete each fetched descriptor at most once, in submission order | unbounded (PDR) |
 | `ring_live` | every descriptor fetched on rings 0 and 1 ends in exactly one completion record unless a ring reset drops it, and the ring manager holds it at most 12 cycles of its own outside waits on the bus, the sequencer and earlier records; the same properties run as SVA (`ozp_ring_live_chk`, eight rings) in every top-level test | unbounded (k-induction, depth 4) |
 
