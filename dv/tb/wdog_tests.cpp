@@ -293,8 +293,9 @@ unsigned test_dma_queue(const Case& c) {
 
 // Ring 0's result burst has its B withheld for 37,000 cycles from its AW
 // handshake. A MODMUL submitted on ring 1 in that cycle is aborted (or its
-// ring reset) 3,000 cycles later, before its own result AW, and must drain
-// once the held write has answered. Later jobs on ring 1 run normally.
+// ring reset) 3,000 cycles later, before its own result AW. It must end as
+// ABORTED (or without a record) and no bound assertion may fail. The ABORTED
+// record still waits for the held B, because write responses come in order.
 unsigned test_drain_held_write(const Case& c) {
   Bench bench(options(c));
   Placer placer(bench, true, kOperandBase);
