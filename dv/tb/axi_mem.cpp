@@ -251,6 +251,10 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
   const bool ar_waiting = pins.arvalid && !pins.arready;
   const bool aw_waiting = pins.awvalid && !pins.awready;
 
+  // fixed wait of every address, from its first VALID cycle
+  if (ar_ready_wait) ar_ready_ = ar_ready_ && ar_waiting && ar_wait_ >= ar_ready_wait;
+  if (aw_ready_wait) aw_ready_ = aw_ready_ && aw_waiting && aw_wait_ >= aw_ready_wait;
+
   // While a hold is armed, AWREADY rises only for an AW already waiting, so
   // that the chosen AW always meets it low in its first VALID cycle.
   if (aw_hold_.armed) {

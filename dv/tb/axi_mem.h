@@ -109,6 +109,7 @@ class AxiMem {
   unsigned latency = 100;
   int write_latency = -1;  // AW handshake to BVALID, -1 for latency
   bool one_burst = false;  // next AR or AW only after the last R beat or B of the previous burst
+  unsigned ar_ready_wait = 0, aw_ready_wait = 0;  // VALID cycles before every AR or AW handshake, 0 for none
   void hold_aw_ready(uint64_t low, uint64_t high, uint64_t cycles) { aw_hold_ = {low, high, cycles, true}; }
   void hold_b_valid(uint64_t low, uint64_t high, uint64_t cycles) { b_hold_ = {low, high, cycles, true}; }
   const WriteHold& aw_hold() const { return aw_hold_; }

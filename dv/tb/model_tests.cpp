@@ -717,6 +717,34 @@ unsigned memory_selftest(const Case& c) {
     counter.check(r.errors.empty(), "held BVALID raised a protocol error");
   }
 
+  // a fixed READY wait on every AR and AW, counted from each one's first
+  // VALID cycle, and none when it is 0
+  for (unsigned wait : {0u, 40u}) {
+    Recorder r;
+    AxiMem m(c.seed() + 7, &r);
+    m.latency = 10;
+    m.write_latency = 10;
+    m.ar_ready_wait = wait;
+    m.aw_ready_wait = wait / 2;
+    std::vector<PinBurst> bursts = {{false, 0xa000, 1, 0}, {false, 0xa100, 2, 0}, {false, 0xa200, 1, 150},
+                                    {true, 0xa300, 1, 0},  {true, 0xa400, 1, 3}};
+    drive_bursts(m, bursts, 600);
+    uint64_t next_valid[2] = {0, 0};
+    for (size_t i = 0; i < bursts.size(); i++) {
+      const PinBurst& burst = bursts[i];
+      const uint64_t valid = std::max(burst.offer_at, next_valid[burst.write]);
+      const uint64_t waited = burst.accepted - valid, expected = burst.write ? wait / 2 : wait;
+      const std::string what = std::string(burst.write ? "AW" : "AR") + " of burst " + std::to_string(i);
+      counter.check(burst.done, what + " never ended with a READY wait of " + std::to_string(expected));
+      if (expected) counter.check(waited == expected, what + " waited " + std::to_string(waited) + " cycles, not " +
+                                                          std::to_string(expected));
+      else counter.check(waited <= 1, what + " waited " + std::to_string(waited) + " cycles with no READY wait set");
+      next_valid[burst.write] = burst.accepted + 1;
+    }
+    if (wait) counter.check(m.last_ar_wait == wait && m.last_aw_wait == wait / 2, "last AR or AW wait not the set wait");
+    counter.check(r.errors.empty(), "READY waits raised a protocol error");
+  }
+
   // protocol faults must be caught
   auto expect_error = [&](const char* what, std::function<void(AxiPins&, uint64_t)> drive_fn, unsigned cycles) {
     Recorder r;
