@@ -491,6 +491,8 @@ void Bench::on_error(uint64_t cycle, const std::string& text) {
 }
 
 void Bench::on_ar(uint64_t addr, unsigned beats, uint64_t cycle) {
+  address_log_.push_back({false, addr, beats, cycle - mem_.last_ar_wait, cycle});
+
   // descriptor fetch
   for (unsigned ring = 0; ring < 8; ring++) {
     Ring& r = rings_[ring];
@@ -579,6 +581,8 @@ int Bench::job_writing(uint64_t addr) const {
 }
 
 void Bench::on_aw(uint64_t addr, unsigned beats, uint64_t cycle) {
+  address_log_.push_back({true, addr, beats, cycle - mem_.last_aw_wait, cycle});
+
   // completion record
   for (unsigned ring = 0; ring < 8; ring++) {
     Ring& r = rings_[ring];
@@ -719,9 +723,13 @@ void Bench::complete(unsigned ring, uint32_t resp, uint64_t cycle) {
   if (rec.flags != job.expected_flags && !(job.flags_either && (rec.flags & ~1u) == 0))
     on_error(cycle, where + "FLAGS " + hex(rec.flags) + ", expected " + hex(job.expected_flags));
   if (rec.reserved != 0) on_error(cycle, where + "reserved word " + hex(rec.reserved));
-  // CYCLES is within 32 of the port span while neither handshake is held off over 16 cycles.
+  // CYCLES is within 32 of the port span while no handshake is held off over 16 cycles. The
+  // completion AW can queue behind every AW of the span, so each of their holds is allowed.
   int64_t span = int64_t(job.cpl_aw_cycle - job.fetch_cycle);
-  int64_t tolerance = 32 + std::max(0, int(job.fetch_wait) - 16) + std::max(0, int(job.cpl_wait) - 16);
+  int64_t tolerance = 32 + std::max(0, int(job.fetch_wait) - 16);
+  for (auto it = address_log_.rbegin(); it != address_log_.rend() && it->accept_cycle >= job.fetch_cycle; ++it) {
+    if (it->write && it->accept_cycle <= job.cpl_aw_cycle) tolerance += std::max<int64_t>(0, int64_t(it->accept_cycle - it->valid_cycle) - 16);
+  }
   if (std::llabs(int64_t(rec.cycles) - span) > tolerance)
     on_error(cycle, where + "CYCLES " + std::to_string(rec.cycles) + " more than " + std::to_string(tolerance) +
                         " from the port span " + std::to_string(span));

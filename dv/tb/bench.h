@@ -91,6 +91,15 @@ struct Job {
   unsigned result_bursts_open = 0;
 };
 
+// One address handshake as the memory saw it
+struct AddressRecord {
+  bool write;
+  uint64_t addr;
+  unsigned beats;
+  uint64_t valid_cycle;   // first cycle of AxVALID
+  uint64_t accept_cycle;  // handshake
+};
+
 struct BenchOptions {
   uint64_t seed = 1;
   Backpressure bp;
@@ -157,6 +166,7 @@ class Bench : public MemListener {
   uint32_t expected_count(uint32_t counter_addr) const { return fault_counts_[(counter_addr - R_CNT_FIRST) / 4]; }
 
   std::vector<Job>& jobs() { return jobs_; }
+  const std::vector<AddressRecord>& address_log() const { return address_log_; }
   AxiMem& mem() { return mem_; }
   std::mt19937_64& rng() { return rng_; }
 
@@ -228,6 +238,7 @@ class Bench : public MemListener {
   std::vector<Ring> rings_;
   std::vector<Job> jobs_;
   std::deque<WriteBurst> write_bursts_;
+  std::vector<AddressRecord> address_log_;
   unsigned errors_ = 0;
   bool stuck_ = false;
   int assertion_errors_ = 0;
