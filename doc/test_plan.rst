@@ -97,6 +97,12 @@ runs before a release.
    * - Drain behind a held write response
      - ring 0's result B withheld for 37,000 cycles, CMD.ABORT or CMD.RESET of ring 1's eight-word MODMUL 3,000 cycles later, ABORTED or no record and RESET_DONE, ring 0 OK, no assertion failure, later ring 1 jobs OK
      - ``drain_held_write_*``
+   * - Slow address handshakes
+     - ARREADY (or AWREADY) held low for 20,000 cycles on every AR (or AW) at WD_ALLOW 100,000, a one-word MODMUL and then a one-word MODEXP, both OK without RETRIED, no watchdog or retry count, FAULT clear
+     - ``wdog_slow_arready``, ``wdog_slow_awready``
+   * - Store behind a held completion write
+     - every AW held 22,000 cycles at WD_ALLOW 30,000, ring 0 completing descriptors with a bad opcode while ring 1 runs an eight-word MODMUL, ring 1 OK without RETRIED, every ring 0 record BAD_OPCODE, no watchdog count, and the case fails unless ring 1's result AW was presented just after a held ring 0 record AW
+     - ``wdog_behind_completion``
    * - Random traffic
      - random job mixes with backpressure on every channel, MODEXP and MODMUL (``random_*``) and every opcode with FOLD now and then, 2,000 jobs in the regression (``random_all_*``)
      - ``random_*``

@@ -18,6 +18,7 @@ const uint64_t kOperandBase = 0x0000000200000000ull;
 const uint64_t kOperandEnd = 0x0000000300000000ull;
 const uint32_t kFaultBit = 1u << 16;
 const uint64_t kJobLimit = 400000;
+const uint64_t kQueuedAw = 8;  // most cycles from an AW handshake to a queued AW's VALID
 
 BenchOptions options(const Case& c) {
   BenchOptions o;
@@ -289,6 +290,113 @@ unsigned test_dma_queue(const Case& c) {
   return finish(bench, ran);
 }
 
+// SLOW ADDRESS HANDSHAKES
+
+// Every AR (channel=ar) or every AW (channel=aw) waits hold= cycles for READY.
+// A one-word MODMUL and then a small MODEXP run on ring 0, one after the other.
+unsigned test_slow_address(const Case& c) {
+  Bench bench(options(c));
+  start(bench, 1, uint32_t(c.get("allow", 100000)));
+  const bool write = c.text("channel", "ar") == "aw";
+  const uint64_t hold = uint64_t(c.get("hold", 20000));
+  bench.mem().latency = unsigned(c.get("read", 100));
+  bench.mem().write_latency = int(c.get("write", 100));
+  (write ? bench.mem().aw_ready_wait : bench.mem().ar_ready_wait) = unsigned(hold);
+  bench.enable(true);
+  Placer placer(bench, true, kOperandBase);
+
+  JobSpec modexp;
+  modexp.opcode = OP_MODEXP;
+  modexp.s = unsigned(c.get("s", 1));
+  modexp.window = unsigned(c.get("w", 2));
+  modexp.x_bits = unsigned(c.get("xbits", 16));
+  const std::string channel = write ? "AW" : "AR";
+  bool ran = true;
+  for (const JobSpec& spec : {JobSpec(), modexp}) {
+    const size_t first = bench.address_log().size();
+    Submitted job = submit(bench, placer, 0, spec, channel + " held");
+    ran = run_all(bench) && ran;
+
+    // every address on the held channel waited the hold, and no other
+    unsigned held = 0, other = 0;
+    for (size_t i = first; i < bench.address_log().size(); i++) {
+      const AddressRecord& record = bench.address_log()[i];
+      if (record.write != write) continue;
+      if (record.accept_cycle - record.valid_cycle == hold) held++;
+      else other++;
+    }
+    printf("    %u %s handshakes after %llu cycles of VALID, %u after another wait\n", held, channel.c_str(),
+           (unsigned long long)hold, other);
+    if (!held || other) bench.fail("not every " + channel + " of the job waited " + std::to_string(hold) + " cycles");
+    check_ok(bench, job);
+    check_no_fault(bench, "after " + job_text(spec));
+  }
+  return finish(bench, ran);
+}
+
+// Ring 0 completes a stream of descriptors with a bad opcode, each with a
+// completion AW, while ring 1 runs an s= word MODMUL. Every AW waits hold=
+// cycles for AWREADY, so ring 1's result AW can wait behind a ring 0 record.
+unsigned test_behind_completion(const Case& c) {
+  Bench bench(options(c));
+  start(bench, 2, uint32_t(c.get("allow", 30000)));
+  const uint64_t hold = uint64_t(c.get("hold", 22000));
+  bench.mem().latency = unsigned(c.get("read", 100));
+  bench.mem().write_latency = int(c.get("write", 100));
+  bench.mem().aw_ready_wait = unsigned(hold);
+  Placer placer(bench, true, kOperandBase);
+
+  std::vector<int> rejected;
+  const unsigned count = unsigned(c.get("bad", 4));
+  for (unsigned i = 0; i < count; i++) {
+    Descriptor d;
+    d.set(D_OPCODE, 1, OP_MODMUL + 1);
+    d.set(D_TAG, 4, bench.rng()() & 0xffffffff);
+    d.set(D_NWORDS, 2, 1);
+    rejected.push_back(bench.add_job(0, d, "ring 0 #" + std::to_string(i) + ", OPCODE 5"));
+  }
+  JobSpec spec;
+  spec.s = unsigned(c.get("s", 8));
+  Submitted job = submit(bench, placer, 1, spec, "ring 1");
+  enable_filled(bench);
+  const bool ran = run_all(bench);
+
+  // ring 1's result AW presented just after a waiting ring 0 record's handshake
+  const uint64_t result = bench.jobs()[job.id].desc.ptr(D_PTR_RESULT) & ~15ull;
+  const uint64_t records = tb::ring_at(0).cq_base;
+  const std::vector<AddressRecord>& log = bench.address_log();
+  const AddressRecord* before = nullptr;
+  bool behind = false, presented = false;
+  for (const AddressRecord& record : log) {
+    if (!record.write) continue;
+    const bool own = record.addr >= result && record.addr < result + 8ull * spec.s;
+    presented |= own;
+    if (own && before && before->addr >= records && before->addr < records + (16ull << tb::ring_at(0).cq_log2)) {
+      printf("    ring 1 result AW valid from cycle %llu, after ring 0's record AW at %s (valid from %llu, accepted %llu)\n",
+             (unsigned long long)record.valid_cycle, hex(before->addr).c_str(),
+             (unsigned long long)before->valid_cycle, (unsigned long long)before->accept_cycle);
+      behind |= before->accept_cycle - before->valid_cycle >= hold && record.valid_cycle <= before->accept_cycle + kQueuedAw;
+    }
+    before = &record;
+  }
+  if (behind) printf("    ring 1's result AW waited behind a held ring 0 record AW\n");
+  else if (!presented) bench.fail("ring 1 presented no result AW, so no wait behind a ring 0 record was seen");
+  else bench.fail("ring 1's result AW never followed a held ring 0 record AW at once, so the case did not arise");
+
+  check_ok(bench, job);
+  unsigned matched = 0;
+  for (int id : rejected) {
+    const Job& seen = bench.jobs()[id];
+    if (seen.expect.status != ST_BAD_OPCODE) bench.fail(seen.label + ": the model expects " + status_name(seen.expect.status));
+    if (!seen.completed) continue;
+    if (seen.record.status == seen.expect.status && !seen.record.flags) matched++;
+    else bench.fail(seen.label + ": " + status_name(seen.record.status) + ", flags " + std::to_string(seen.record.flags));
+  }
+  printf("    ring 0: %u of %u records %s without RETRIED\n", matched, count, status_name(ST_BAD_OPCODE));
+  check_no_fault(bench, "after both rings");
+  return finish(bench, ran);
+}
+
 // DRAIN BEHIND A HELD WRITE RESPONSE
 
 // Ring 0's result burst has its B withheld for 37,000 cycles from its AW
@@ -351,4 +459,6 @@ void register_wdog_tests() {
   test_registry()["wdog_held_write"] = test_held_write;
   test_registry()["wdog_dma_queue"] = test_dma_queue;
   test_registry()["drain_held_write"] = test_drain_held_write;
+  test_registry()["wdog_slow_address"] = test_slow_address;
+  test_registry()["wdog_behind_completion"] = test_behind_completion;
 }
