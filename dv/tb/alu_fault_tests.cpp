@@ -610,7 +610,7 @@ unsigned test_burst_at_start(const Case& c) {
   bench.reg_write(R_WD_ALLOW, allow);
   Placer placer(bench);
   const Descriptor d = modexp(bench, placer, unsigned(c.get("s", 8)), 4, 128, true, 0x81);
-  bench.add_job(0, d, c.name);
+  const int id = bench.add_job(0, d, c.name);
 
   uint64_t start_cycle = 0;
   bool checked = false;
@@ -627,7 +627,9 @@ unsigned test_burst_at_start(const Case& c) {
       checked = true;
       const uint64_t bound = (bounds >> (32 * ctx)) & 0xffffffffull;
       uint64_t early = 0;
-      for (uint64_t at : bench.operand_reads()) early += at < start_cycle;
+      const uint64_t fetch = bench.jobs()[id].fetch_cycle;
+      for (const AddressRecord& r : bench.address_log())
+        early += !r.write && r.accept_cycle < start_cycle && r.accept_cycle != fetch;
       const uint64_t want = tb::watchdog_bound(d) + allow * (early + 1);
       printf("    wd_start of context %u at cycle %llu with a burst after %llu read bursts, bound %llu, expected %llu\n",
              ctx, (unsigned long long)start_cycle, (unsigned long long)early, (unsigned long long)bound,
