@@ -224,8 +224,8 @@ Operand load and result store (sequencer to DMA)
   high is taken at once and answered without a burst (``ld_rsp`` without error,
   or ``st_rsp`` with DROP).
 * ``ctx_busy[c]`` is high while the DMA holds any load or store of context *c*
-  that has not been answered. ``ctx_burst[c]`` pulses for every AR or AW issued for
-  context *c*. ``ld_other[c]`` is high while the DMA's oldest load belongs to
+  that has not been answered. ``ctx_burst[c]`` pulses for every AR or AW of
+  context *c* as it is loaded for the bus, before its handshake. ``ld_other[c]`` is high while the DMA's oldest load belongs to
   another context, and ``st_other[c]`` while its store in progress does.
   ``dma_idle`` is high when no command is held and no AXI transaction is
   outstanding.
@@ -1527,8 +1527,9 @@ FOLD takes about 15 L + 200 cycles. D_n is the sum of arg + 1 over the job's
 RDBL operations, C the number of chains (one for MODEXP, MODMUL and MULTIEXP,
 one per product with FOLD) and W_io the words loaded plus the s words of the
 result. The two halves of a CRT job are counted as if they ran one after the
-other. The fault manager adds WD_ALLOW for every AXI burst of the attempt,
-including those issued before the watchdog is armed. The count runs only while
+other. The fault manager adds WD_ALLOW for every AXI burst of the attempt as
+soon as the DMA offers it, including bursts offered before the watchdog is
+armed. The count runs only while
 the context has work outstanding and none of its chains waits for a slot, and it
 stops while the context waits for an ALU grant or while one of its loads or
 stores waits behind another context's load or store in the DMA. The ALU term

@@ -673,7 +673,7 @@ words of the ALU working buffer and of every store bank.
      - both banks zero after the scrub, one CNT_ECC_UNC count for the restart
    * - ``fault_burst_at_start``
      - ``dma_burst`` of the context held high in the cycle of its ``wd_start``
-     - the bound is the architecture note's plus one WD_ALLOW for that burst and one for every operand read burst before it
+     - the bound is the architecture note's plus one WD_ALLOW for that burst and one for every operand read burst offered before it
 
 The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
 ring 0, so that the staging buffer has held and dropped a result before the

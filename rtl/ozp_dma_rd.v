@@ -433,11 +433,13 @@ module ozp_dma_rd (
   assign desc_rsp_err   = desc_err_reg;
 
   // BURST PULSES
+  // A burst is counted as its AR is loaded, so that its watchdog allowance also
+  // covers the wait for ARREADY.
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_burst
       localparam [CW-1:0] CTX_ID = c;
-      assign ar_burst[c] = m_axi_arvalid && m_axi_arready && !ar_desc_reg && (ar_ctx_reg == CTX_ID);
+      assign ar_burst[c] = ar_take_load && (split_ctx_reg == CTX_ID);
       assign ar_cmd_err[c] = (split_err_reg && (split_ctx_reg == CTX_ID)) ||
           (ar_err_reg && (ar_err_ctx_reg == CTX_ID));
     end

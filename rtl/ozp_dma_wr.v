@@ -825,12 +825,14 @@ module ozp_dma_wr (
   assign stage_sec = stage_sec_reg;
 
   // RELEASE AND BURST PULSES
+  // A burst is counted as its AW is loaded, so that its watchdog allowance also
+  // covers the wait for AWREADY.
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_ctx
       localparam [CW-1:0] CTX_ID = c;
       assign st_released[c] = commit && (ctx_reg == CTX_ID);
-      assign aw_burst[c]    = aw_fire && !aw_cpl_reg && (ctx_reg == CTX_ID);
+      assign aw_burst[c]    = aw_store && (ctx_reg == CTX_ID);
       assign res_err[c]     = res_err_reg && (ctx_reg == CTX_ID);
       assign stage_ded[c]   = stage_ded_reg && (ctx_reg == CTX_ID);
     end

@@ -601,7 +601,7 @@ unsigned test_scrub_word(const Case& c) {
 
 // A DMA burst of the job's context in the cycle of its wd_start. The bound
 // must be the architecture note's plus one WD_ALLOW for that burst and one for
-// every operand read burst before it.
+// every operand read burst offered before it.
 unsigned test_burst_at_start(const Case& c) {
   Bench bench(tb_options(c));
   UnitScope scope;
@@ -629,7 +629,7 @@ unsigned test_burst_at_start(const Case& c) {
       uint64_t early = 0;
       const uint64_t fetch = bench.jobs()[id].fetch_cycle;
       for (const AddressRecord& r : bench.address_log())
-        early += !r.write && r.accept_cycle < start_cycle && r.accept_cycle != fetch;
+        early += !r.write && r.valid_cycle <= start_cycle && r.accept_cycle != fetch;
       const uint64_t want = tb::watchdog_bound(d) + allow * (early + 1);
       printf("    wd_start of context %u at cycle %llu with a burst after %llu read bursts, bound %llu, expected %llu\n",
              ctx, (unsigned long long)start_cycle, (unsigned long long)early, (unsigned long long)bound,
