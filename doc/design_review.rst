@@ -161,7 +161,11 @@ Found during the build
    * - A one-word MODMUL whose operand reads answer 8,000 cycles after AR expires in its first attempt, because the bound loaded at ``wd_start`` dropped the allowance of the bursts issued before it. With a result write of another ring held as well, both attempts expire and the result is lost.
      - high
      - The allowance of every burst from the allocation, or from the stop before a retry, is added to the bound at ``wd_start``.
-     - ``wdog_slow_load``, ``wdog_four_slow``, ``wdog_retry_slow_load``, ``wdog_held_write``, ``fault_burst_at_start``; ``make formal`` proof ``fault_ctx_wdog`` (no expiry before the bound)
+     - ``wdog_slow_load``, ``wdog_four_slow``, ``wdog_retry_slow_load``, ``wdog_held_write``, ``wdog_behind_completion``, ``fault_burst_at_start``; ``make formal`` proof ``fault_ctx_wdog`` (no expiry before the bound)
+   * - A job whose every AR waits 20,000 cycles for ARREADY expires at WD_ALLOW 100,000, because a burst's allowance came only with its handshake.
+     - high
+     - A burst is credited in the cycle its AR or AW is loaded for the bus.
+     - ``wdog_slow_arready``, ``wdog_slow_awready``
    * - A one-word job whose loads queue in the DMA behind 64-word jobs on a memory that serves one burst at a time counts the whole wait without any allowance, and completes FAULT_WATCHDOG after both attempts.
      - high
      - The count stops while a load or store of the context waits behind another context's load or store in the DMA, for at most 15 answers to other contexts between two steps of its own.
