@@ -79,6 +79,30 @@ runs before a release.
    * - Reset
      - block reset in mid-traffic with the memory reset too, an access in the first cycle after reset, outputs low from the first reset cycle
      - ``reset_*``, ``registers``
+   * - Slow loads
+     - a one-word MODMUL whose operand reads answer 8,000 cycles after AR, at WD_ALLOW 20,000, 1,000,000 and 2^31 − 1, OK without RETRIED, no watchdog or retry count, FAULT clear
+     - ``wdog_slow_load``
+   * - Slow loads in four contexts
+     - a small MODEXP or MODMUL on each of rings 0 to 3, in flight together on the same memory, all OK without a count
+     - ``wdog_four_slow``
+   * - Retry on slow loads
+     - a load check detection in the first attempt of that MODMUL, so that the retry loads again on the slow memory, OK with RETRIED, one residue and one retry count, no watchdog count
+     - ``wdog_retry_slow_load``
+   * - Store behind a held AW
+     - AWREADY held low for 22,000 cycles from ring 0's result AW, an eight-word MODMUL submitted on ring 1 in that cycle, both OK without a watchdog count
+     - ``wdog_held_write``
+   * - Loads queued in the DMA
+     - a memory that takes one burst at a time and answers reads 1,500 cycles after AR, eight MODMUL jobs of 64 and one word on four rings, all OK without a watchdog count
+     - ``wdog_dma_queue``
+   * - Drain behind a held write response
+     - ring 0's result B withheld for 37,000 cycles, CMD.ABORT or CMD.RESET of ring 1's eight-word MODMUL 3,000 cycles later, ABORTED or no record and RESET_DONE, ring 0 OK, no assertion failure, later ring 1 jobs OK
+     - ``drain_held_write_*``
+   * - Slow address handshakes
+     - ARREADY (or AWREADY) held low for 20,000 cycles on every AR (or AW) at WD_ALLOW 100,000, a one-word MODMUL and then a one-word MODEXP, both OK without RETRIED, no watchdog or retry count, FAULT clear
+     - ``wdog_slow_arready``, ``wdog_slow_awready``
+   * - Store behind a held completion write
+     - every AW held 22,000 cycles at WD_ALLOW 30,000, ring 0 completing descriptors with a bad opcode while ring 1 runs an eight-word MODMUL, ring 1 OK without RETRIED, every ring 0 record BAD_OPCODE, no watchdog count, and the case fails unless ring 1's result AW was presented just after a held ring 0 record AW
+     - ``wdog_behind_completion``
    * - Random traffic
      - random job mixes with backpressure on every channel, MODEXP and MODMUL (``random_*``) and every opcode with FOLD now and then, 2,000 jobs in the regression (``random_all_*``)
      - ``random_*``
@@ -666,7 +690,7 @@ words of the ALU working buffer and of every store bank.
      - both banks zero after the scrub, one CNT_ECC_UNC count for the restart
    * - ``fault_burst_at_start``
      - ``dma_burst`` of the context held high in the cycle of its ``wd_start``
-     - the bound is the architecture note's plus one WD_ALLOW
+     - the bound is the architecture note's plus one WD_ALLOW for that burst and one for every operand read burst offered before it
 
 The flip cases (``fault_flip``) share one bench. A clean MODMUL runs first on
 ring 0, so that the staging buffer has held and dropped a result before the
@@ -1228,10 +1252,10 @@ closes it. ``run.sh`` prints each proof's time and fails on anything else.
      - a fault-manager context is clean only when a scrub has finished since its last release or reset, and never while allocated
      - ABC PDR, unbounded
    * - ``fault_ctx_wdog``
-     - a job that has counted more than its bound plus three cycles is stopped, with bounds below 64 cycles, no burst allowance and the retry's restart
+     - a job that has counted more than its bound plus three cycles is stopped, and no watchdog expiry comes before the count has passed the bound, with bounds below 64 cycles, up to three allowances below 16 before each start and the retry's restart
      - ABC PDR, unbounded
    * - ``fault_ctx_live``
-     - a job started in a fault-manager context ends within the bounds of its attempts plus the job slack below, is restarted at most once, and ends with a fault or ABORTED status, with bounds below 64 cycles, allowances below 16 and up to three bursts per attempt
+     - a job started in a fault-manager context ends within the bounds of its attempts plus the job slack below, is restarted at most once, and ends with a fault or ABORTED status, with bounds below 64 cycles, allowances below 16 and up to three bursts per attempt, before or after its start
      - Yices k-induction, depth 3, unbounded
    * - ``ring_order``
      - with rings 0 and 1 of four entries in use, software moving its pointers by at most one entry a cycle and every response arbitrary in time, each ring fetches in order, has at most one job open, and completes each fetched descriptor once with its index, in submission order
@@ -1249,8 +1273,9 @@ release of the context (a descriptor rejected by the checks). We count its
 cycles on a job clock, which runs in every cycle after the start except two
 kinds of wait that have no fixed bound:
 
-* an attempt that runs with ``wd_count_en`` low, waiting for a slot or an ALU
-  grant, which the watchdog does not count either;
+* an attempt that runs with ``wd_count_en`` low, waiting for a slot, an ALU
+  grant or another context's transfer in the DMA, which the watchdog does not
+  count either;
 * a stopped context whose bursts are still outstanding (``ctx_busy`` high),
   because the answers come from the bus, whose latency the specification does
   not bound.
@@ -1264,7 +1289,8 @@ The proof assumes two bounded responses from the neighbours:
   R = 8 cycles.
 
 Apart from the bus, a drain waits for the context's ALU operation and its
-flushed slot, and both started with the stop. The longest ALU operation is the
+flushed slot, and both started with the stop. A request of the context still at
+a DMA port is answered within two cycles. The longest ALU operation is the
 RDBL that builds R² at L = 65 (arg = 128 + 65), which answers within
 (arg + 1)(L + 8) + L + 10 = 14,237 cycles. A flushed slot frees within
 4 L + 2 ``NUM_PE`` + 300 = 576 cycles at L = 65 and ``NUM_PE`` = 8, so D
@@ -1276,7 +1302,8 @@ start comes within six cycles.
 
 With these, a job's clock stays within B1 + B2 + 2 (3 + D + 1) + R + 1
 cycles, where B1 and B2 are the bounds of its two attempts, each the
-``wd_bound`` of its start plus WD_ALLOW for every burst of the attempt. Three
+``wd_bound`` of its start plus WD_ALLOW for every burst of the attempt, from
+the allocation or the retry on. Three
 cycles per attempt cover the expiry (two counted cycles past the bound and the
 cycle of ``expired_reg``), and D + 1 the drain with the cycle that leaves the
 stop. A job that is aborted while it waits for its restart drains twice and
