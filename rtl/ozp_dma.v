@@ -94,9 +94,12 @@ module ozp_dma (
     // CONTEXT STATUS
     output wire [`OZP_NUM_CTX-1:0] ctx_busy,
     output wire [`OZP_NUM_CTX-1:0] ctx_burst,
-    output wire [`OZP_NUM_CTX-1:0] ld_other,   // oldest load belongs to another context
-    output wire [`OZP_NUM_CTX-1:0] st_other,   // store in progress belongs to another context
+    output wire [`OZP_NUM_CTX-1:0] ld_other,     // a load waits behind another transfer
+    output wire [`OZP_NUM_CTX-1:0] st_other,     // a store waits behind another transfer
+    output wire                    ld_rsp_drop,  // load answer given at the port
+    output wire                    st_rsp_drop,  // store answer given at the port
     input  wire [`OZP_NUM_CTX-1:0] ctx_drop,
+    input  wire [            31:0] wd_allow,
     output wire                    dma_idle,
 
     // STORE PORT
@@ -141,17 +144,24 @@ module ozp_dma (
   // A load or store of a stopped context still waiting at its port is taken at
   // once and answered without a burst, so the drain never waits behind another
   // context's transfer. The answer goes out in the first cycle in which the
-  // unit behind the port gives none.
+  // unit behind the port gives none. It is a failure with a residue detection,
+  // which the fault manager ignores while the context is stopped, so a drop
+  // that a fault raised for a running context leads to a retry.
   wire          ld_drop;
   wire          ld_unit_valid;
   wire          ld_unit_ready;
   reg           ld_skip_reg;
   reg  [CW-1:0] ld_skip_ctx_reg;
+  reg           ld_skip_par_reg;
+  wire          ld_skip_answer;
   wire          st_drop;
   wire          st_unit_valid;
   wire          st_unit_ready;
   reg           st_skip_reg;
   reg  [CW-1:0] st_skip_ctx_reg;
+  reg           st_skip_par_reg;
+  wire          st_skip_answer;
+  wire          skip_bad;
   wire          unpack_rsp_valid;
   wire [CW-1:0] unpack_rsp_ctx;
   wire          unpack_rsp_err;
@@ -170,30 +180,43 @@ module ozp_dma (
     if (!rst_n) begin
       ld_skip_reg     <= 1'b0;
       ld_skip_ctx_reg <= {CW{1'b0}};
+      ld_skip_par_reg <= 1'b0;
       st_skip_reg     <= 1'b0;
       st_skip_ctx_reg <= {CW{1'b0}};
+      st_skip_par_reg <= 1'b0;
     end else begin
       if (ld_req_valid && ld_drop && !ld_skip_reg) begin
         ld_skip_reg     <= 1'b1;
         ld_skip_ctx_reg <= ld_req_ctx;
+        ld_skip_par_reg <= ^ld_req_ctx;
       end else if (!unpack_rsp_valid) begin
         ld_skip_reg <= 1'b0;
       end
       if (st_req_valid && st_drop && !st_skip_reg) begin
         st_skip_reg     <= 1'b1;
         st_skip_ctx_reg <= st_req_ctx;
+        st_skip_par_reg <= ^st_req_ctx;
       end else if (!store_rsp_valid) begin
         st_skip_reg <= 1'b0;
       end
     end
   end
 
-  assign ld_rsp_valid  = unpack_rsp_valid || ld_skip_reg;
-  assign ld_rsp_ctx    = unpack_rsp_valid ? unpack_rsp_ctx : ld_skip_ctx_reg;
-  assign ld_rsp_err    = unpack_rsp_valid && unpack_rsp_err;
-  assign st_rsp_valid  = store_rsp_valid || st_skip_reg;
-  assign st_rsp_ctx    = store_rsp_valid ? store_rsp_ctx : st_skip_ctx_reg;
+  assign ld_skip_answer = ld_skip_reg && !unpack_rsp_valid;
+  assign st_skip_answer = st_skip_reg && !store_rsp_valid;
+  assign ld_rsp_valid = unpack_rsp_valid || ld_skip_reg;
+  assign ld_rsp_ctx = unpack_rsp_valid ? unpack_rsp_ctx : ld_skip_ctx_reg;
+  assign ld_rsp_err = unpack_rsp_valid ? unpack_rsp_err : ld_skip_reg;
+  assign ld_rsp_drop = ld_skip_answer;
+  assign st_rsp_valid = store_rsp_valid || st_skip_reg;
+  assign st_rsp_ctx = store_rsp_valid ? store_rsp_ctx : st_skip_ctx_reg;
   assign st_rsp_status = store_rsp_valid ? store_rsp_status : `OZP_DST_DROP;
+  assign st_rsp_drop = st_skip_answer;
+
+  // The owner of an answer whose context fails its parity is unknown, so every
+  // context gets the detection.
+  assign skip_bad = (ld_skip_answer && (^ld_skip_ctx_reg != ld_skip_par_reg)) ||
+      (st_skip_answer && (^st_skip_ctx_reg != st_skip_par_reg));
 
   // READ SIDE
   wire          desc_busy;
@@ -508,8 +531,8 @@ module ozp_dma (
   assign port_addr_sum = port_addr_sum_reg;
 
   // DETECTIONS
-  // Load checks and read command checks join the staged residue check as
-  // residue detections of the context. A load can end before the context's
+  // Load checks, read command checks and dropped requests join the staged
+  // residue check as residue detections of the context. A load can end before the context's
   // watchdog has started, when the fault manager still ignores detections,
   // so these are held until the context is stopped.
   reg [NC-1:0] load_det_reg;
@@ -522,8 +545,9 @@ module ozp_dma (
         if (!rst_n) begin
           load_det_reg[d] <= 1'b0;
         end else begin
-          load_det_reg[d] <= (load_det_reg[d] || ar_cmd_err[d] || (ld_rsp_det && (unpack_rsp_ctx == DET_ID))) &&
-              !ctx_drop[d];
+          load_det_reg[d] <= (load_det_reg[d] || ar_cmd_err[d] || (ld_rsp_det && (unpack_rsp_ctx == DET_ID)) ||
+              (ld_skip_answer && (ld_skip_ctx_reg == DET_ID)) || (st_skip_answer && (st_skip_ctx_reg == DET_ID)) ||
+              skip_bad) && !ctx_drop[d];
         end
       end
 
@@ -531,16 +555,49 @@ module ozp_dma (
     end
   endgenerate
 
+  // QUIET LIMIT
+  // A wait behind another transfer pauses a context's watchdog only while its
+  // side of the bus has had a handshake within the last wd_allow cycles. A
+  // legal burst ends within wd_allow cycles of its AR or AW, so only a
+  // transfer stuck in the DMA or on the bus reaches the limit.
+  reg  [31:0] rd_quiet_reg;
+  reg  [31:0] wr_quiet_reg;
+  wire        rd_live;
+  wire        wr_live;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_quiet_reg <= 32'd0;
+      wr_quiet_reg <= 32'd0;
+    end else begin
+      if ((m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready)) begin
+        rd_quiet_reg <= 32'd0;
+      end else if (rd_live) begin
+        rd_quiet_reg <= rd_quiet_reg + 32'd1;
+      end
+      if ((m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) || (m_axi_bvalid && m_axi_bready)) begin
+        wr_quiet_reg <= 32'd0;
+      end else if (wr_live) begin
+        wr_quiet_reg <= wr_quiet_reg + 32'd1;
+      end
+    end
+  end
+
+  assign rd_live = rd_quiet_reg < wd_allow;
+  assign wr_live = wr_quiet_reg < wd_allow;
+
   // CONTEXT STATUS
   // Loads are counted from acceptance to the cycle before ld_rsp, so the busy
-  // bit falls in the cycle the response is given.
+  // bit falls in the cycle the response is given. A dropped request counts
+  // until its answer as well.
   reg  [   2:0] load_count_reg[0:NC-1];
   wire          head_valid;
   wire [CW-1:0] head_ctx;
   genvar c;
 
   // Loads are served in the order they were taken, so the unpacker's load, or
-  // else the head of the load queue, is the oldest one.
+  // else the head of the load queue, is the oldest one. A descriptor read or
+  // completion write in the DMA counts as another context's transfer.
   assign head_valid = !load_ready || load_valid;
   assign head_ctx   = load_ready ? load_ctx : ld_done_ctx;
 
@@ -558,9 +615,11 @@ module ozp_dma (
         end
       end
 
-      assign ctx_busy[c] = (load_count_reg[c] != 3'd0) || (store_busy && (store_ctx == CTX_ID));
-      assign ld_other[c] = head_valid && (head_ctx != CTX_ID);
-      assign st_other[c] = store_busy && (store_ctx != CTX_ID);
+      assign ctx_busy[c] = (load_count_reg[c] != 3'd0) || (store_busy && (store_ctx == CTX_ID)) ||
+          (ld_skip_reg && unpack_rsp_valid && (ld_skip_ctx_reg == CTX_ID)) ||
+          (st_skip_reg && store_rsp_valid && (st_skip_ctx_reg == CTX_ID));
+      assign ld_other[c] = rd_live && (desc_busy || (head_valid && (head_ctx != CTX_ID)));
+      assign st_other[c] = wr_live && (cpl_busy || (store_busy && (store_ctx != CTX_ID)));
 
       // An AR and an AW of one context in the same cycle give two pulses, the
       // second one in a later cycle without a burst. A store has at most five

@@ -42,6 +42,8 @@ module ozp_exp_seq (
     input  wire [`OZP_NUM_CTX-1:0] dma_ctx_busy,
     input  wire [`OZP_NUM_CTX-1:0] dma_ld_other,
     input  wire [`OZP_NUM_CTX-1:0] dma_st_other,
+    input  wire                    dma_ld_rsp_drop,
+    input  wire                    dma_st_rsp_drop,
 
     // AUXILIARY ALU
     output wire                      alu_req_valid,
@@ -212,8 +214,8 @@ module ozp_exp_seq (
           .dma_busy     (dma_ctx_busy[c]),
           .dma_ld_other (dma_ld_other[c]),
           .dma_st_other (dma_st_other[c]),
-          .ld_rsp_other (ld_rsp_valid && (ld_rsp_ctx != c)),
-          .st_rsp_other (st_rsp_valid && (st_rsp_ctx != c)),
+          .ld_rsp_other (ld_rsp_valid && !dma_ld_rsp_drop && (ld_rsp_ctx != c)),
+          .st_rsp_other (st_rsp_valid && !dma_st_rsp_drop && (st_rsp_ctx != c)),
           .alu_req      (alu_req[c]),
           .alu_op       (alu_op),
           .alu_len      (alu_len),

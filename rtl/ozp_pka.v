@@ -182,6 +182,8 @@ module ozp_pka #(
   wire [            NC-1:0] dma_burst;
   wire [            NC-1:0] dma_ld_other;
   wire [            NC-1:0] dma_st_other;
+  wire                      dma_ld_rsp_drop;
+  wire                      dma_st_rsp_drop;
   wire [            NC-1:0] ctx_drop;
 
   // AUXILIARY ALU
@@ -436,7 +438,10 @@ module ozp_pka #(
       .ctx_burst     (dma_burst),
       .ld_other      (dma_ld_other),
       .st_other      (dma_st_other),
+      .ld_rsp_drop   (dma_ld_rsp_drop),
+      .st_rsp_drop   (dma_st_rsp_drop),
       .ctx_drop      (ctx_drop),
+      .wd_allow      (cfg_wd_allow),
       .dma_idle      (dma_idle),
       .sreq_valid    (sp_req_valid[`OZP_SP_DMA]),
       .sreq_ready    (sp_req_ready[`OZP_SP_DMA]),
@@ -562,6 +567,8 @@ module ozp_pka #(
       .dma_ctx_busy  (dma_ctx_busy),
       .dma_ld_other  (dma_ld_other),
       .dma_st_other  (dma_st_other),
+      .dma_ld_rsp_drop(dma_ld_rsp_drop),
+      .dma_st_rsp_drop(dma_st_rsp_drop),
       .alu_req_valid (alu_req_valid),
       .alu_req_ready (alu_req_ready),
       .alu_req_op    (alu_req_op),

@@ -109,6 +109,9 @@ module ozp_fault_inject #(
   //         address field of u_exp_seq.u_st_chan.out_data_reg; polled as 42
   //  79     u_dma.u_rd.split_addr_reg                          60   next beat address of a load,
   //         polled with the split active in bits 0 and 4 and its context in bits 8 to 9
+  //  80     not a flip of a register: the DMA's drop input of the context in the mask's
+  //         high word is inverted for one cycle. Polled with the load port's valid in
+  //         bit 0, its ready in bit 1 and its context in bits 8 to 9
   localparam LOAD_BEAT = 70;
   localparam LOAD_PREV = 71;
   localparam PORT_STALL = 72;
@@ -119,6 +122,7 @@ module ozp_fault_inject #(
   localparam STORE_ADDR = 77;
   localparam HELD_RESULT = 78;
   localparam SPLIT_ADDR = 79;
+  localparam PORT_DROP = 80;
   //  45     u_aux_alu.u_datapath answer flags: mask bit 0 flips carry1_reg (CMP LT), bit 1
   //         flag_odd_reg (CHECK ODD), bit 2 flag_zero_reg (CHECK ZERO). Polled with
   //         alu_rsp_valid in bit 0, op_reg in bits 8 to 15 and alu_rsp_ctx in bits 16 to 23.
@@ -293,7 +297,15 @@ module ozp_fault_inject #(
   longint mask_lo;
   longint mask_hi;
 
+  bit drop_held = 1'b0;
+  logic [NC-1:0] drop_mask;
+
   always @(negedge clk) begin
+    // the drop input is held for exactly one cycle
+    if (drop_held) begin
+      drop_held = 1'b0;
+      release ozp_pka.u_dma.ctx_drop;
+    end
     point = ozp_fault_armed(int'(slot_ctx), int'(slot_free));
     if (point >= 0 && point < NUM_POINT) begin
       value_lo = 0;
@@ -406,6 +418,11 @@ module ozp_fault_inject #(
           value_lo[4] = ozp_pka.u_dma.u_unpack.beat_valid_reg;
           value_lo[8+:2] = ozp_pka.u_dma.u_unpack.ctx_reg;
           value_lo[16+:8] = ozp_pka.u_dma.u_unpack.data_left_reg;
+        end
+        PORT_DROP: begin
+          value_lo[0] = ozp_pka.u_dma.ld_req_valid;
+          value_lo[1] = ozp_pka.u_dma.ld_req_ready;
+          value_lo[8+:2] = ozp_pka.u_dma.ld_req_ctx;
         end
         SPLIT_ADDR: begin
           value_lo[0] = ozp_pka.u_dma.u_rd.split_active_reg;
@@ -625,6 +642,11 @@ module ozp_fault_inject #(
         if (point == LOAD_PREV && mask_hi != 0) begin
           force ozp_pka.u_dma.u_unpack.shift_reg = ozp_pka.u_dma.u_unpack.shift_reg ^ mask_hi[3:0];
           release ozp_pka.u_dma.u_unpack.shift_reg;
+        end
+        if (point == PORT_DROP) begin
+          drop_held = 1'b1;
+          drop_mask = NC'(1) << mask_hi[1:0];
+          force ozp_pka.u_dma.ctx_drop = ozp_pka.u_fault_mgr.fm_stop ^ drop_mask;
         end
         if (point == PORT_STALL && stall_left == 0) begin
           stall_left = int'(mask_lo);

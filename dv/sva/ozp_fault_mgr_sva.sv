@@ -171,6 +171,21 @@ module ozp_fault_mgr_sva #(
     a_end_status: assert property (fm_end[c] |-> (status == `OZP_ST_ABORTED) ||
         ((status >= `OZP_ST_FAULT_RESIDUE) && (status <= `OZP_ST_FAULT_WATCHDOG)));
 
+    // Allocated or restarted and not stopped since. The DMA drops every
+    // request of a context whose drop bit is set, so the bit must stay low
+    // while the attempt runs.
+    logic live_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || fm_stop[c]) begin
+        live_reg <= 1'b0;
+      end else if ((ctx_alloc && (ctx_alloc_id == c)) || fm_retry[c]) begin
+        live_reg <= 1'b1;
+      end
+    end
+
+    a_no_drop_live: assert property (live_reg && !fm_stop[c] |-> !ctx_drop[c]);
+
     // Result write begun and the context not yet released
     logic out_reg;
 

@@ -2627,6 +2627,7 @@ unsigned test_release_flip(const Case& c) {
     else if (when == "load")
       hit = state == 1 && ((value >> 4) & 1) && answered == load_index &&
             (c.get("left", -1) < 0 || long((value >> 16) & 0xff) == c.get("left", -1));
+    else if (when == "port") hit = value & 1;
     else if (when == "check") hit = state == 2;
     else if (when == "wbeat") hit = state == 4 && ((value >> 5) & 1);
     else if (when == "fill") hit = state == 1 && (point == 40 || filled > word);
@@ -2643,7 +2644,7 @@ unsigned test_release_flip(const Case& c) {
     }
     if (!hit) return;
     low = point == 44 ? (step_from ^ step_to) : mask;
-    high = point == 41 ? word : ((point >= 43 && point < 70) || point == 78) ? uint64_t(ctx) : 0;
+    high = point == 41 ? word : ((point >= 43 && point < 70) || point == 78 || point == 80) ? uint64_t(ctx) : 0;
     if (point == 78 && c.get("channel", 0)) high = 0x100;
     if (point >= 70 && c.get("half", 0)) {
       high = mask;
