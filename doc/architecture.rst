@@ -200,6 +200,8 @@ Operand load and result store (sequencer to DMA)
   store write has been accepted and the load check below has passed, with
   ``ld_rsp_err`` for any SLVERR or DECERR or a failed check. The DMA accepts
   further loads while earlier ones are in flight and answers them in order.
+  The one exception is a request dropped at the port (below), which may be
+  answered ahead of its context's loads in flight.
 * ``st_req`` {ctx, src, words, haddr, bytes, res}: read ``words`` store words
   from ``src`` into the staging buffer. ``res`` is a valid bit and the residue
   mod 2^16 − 1 of the value as its producer checked it. A request without the
@@ -221,13 +223,22 @@ Operand load and result store (sequencer to DMA)
 * ``ctx_drop[c]`` also discards the store writes of any load of context *c*
   still in flight. Its responses are still consumed and ``ld_rsp`` still given.
 * A request of context *c* that is still at the port while ``ctx_drop[c]`` is
-  high is taken at once and answered without a burst (``ld_rsp`` without error,
-  or ``st_rsp`` with DROP).
+  high is taken at once and answered without a burst, as a failure. A load is
+  answered with ``ld_rsp_err`` and a store with DROP, and both raise
+  ``st_res_err[c]`` as a failed load check does. The fault manager ignores the
+  detection while *c* is stopped, so only a drop that an upset raised for a
+  running context leads to a retry. The dropped context is held with a parity
+  bit, and a mismatch raises ``st_res_err`` on every context.
 * ``ctx_busy[c]`` is high while the DMA holds any load or store of context *c*
-  that has not been answered. ``ctx_burst[c]`` pulses for every AR or AW of
-  context *c* as it is loaded for the bus, before its handshake. ``ld_other[c]`` is high while the DMA's oldest load belongs to
-  another context, and ``st_other[c]`` while its store in progress does.
-  ``dma_idle`` is high when no command is held and no AXI transaction is
+  that has not been answered, a dropped one included. ``ctx_burst[c]`` pulses
+  for every AR or AW of context *c* as it is loaded for the bus, before its
+  handshake.
+* ``ld_other[c]`` is high while the DMA's oldest load belongs to another
+  context or a descriptor read is in the DMA, and ``st_other[c]`` while its
+  store in progress belongs to another context or a completion write is in the
+  DMA. Each falls once its side of the bus (AR and R, or AW, W and B) has gone
+  WD_ALLOW cycles without a handshake, and rises again with the next one.
+* ``dma_idle`` is high when no command is held and no AXI transaction is
   outstanding.
 * The staging buffer and its check bits are zeroed after every store.
 * ``st_released[c]`` rises in the cycle the DMA samples ``ctx_drop[c]`` low and
@@ -1532,16 +1543,30 @@ soon as the DMA offers it, including bursts offered before the watchdog is
 armed. The count runs only while
 the context has work outstanding and none of its chains waits for a slot, and it
 stops while the context waits for an ALU grant or while one of its loads or
-stores waits behind another context's load or store in the DMA. The ALU term
+stores waits in the DMA behind another context's transfer, a descriptor read or
+a completion write. The ALU term
 covers the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after
 it and a five-cycle bank wait on each of its store accesses.
 
 The DMA serves loads in the order it takes them and stores one at a time, so the
 context that owns the oldest load, or the store in progress, keeps counting, and
-every burst waited for is credited on its owner. A wait stops the count for at
-most 15 answers to other contexts between two steps of its own. That is more
-than the sequencer's channel and the DMA can hold ahead of it, so a request lost
-to an upset still runs into the bound.
+every burst waited for is credited on its owner. A descriptor read or
+completion write has no owner to count it, so the loads (or stores) of every
+context pause while one is in the DMA, whether ahead of them or beside them.
+Two limits keep a pause from hiding a fault:
+
+* A wait stops the count for at most 15 answers from the unpacker or the store
+  engine to other contexts between two steps of its own. That is more than the
+  sequencer's channel and the DMA can hold ahead of it, so a request lost to an
+  upset still runs into the bound. Answers to dropped requests do not count.
+* The pause ends once the side of the bus waited on has gone WD_ALLOW cycles
+  without a handshake. A burst that the memory serves legally ends within
+  WD_ALLOW cycles of its AR or AW, and the DMA's own steps between bursts take
+  far fewer cycles than the reset value of WD_ALLOW, so no legal wait reaches
+  the limit. A transfer stuck in the DMA or on the bus does, and its followers
+  then count into their bounds.
+
+The proven bound therefore holds for the cycles in which the count runs.
 
 Budgets
 =======

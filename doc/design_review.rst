@@ -174,6 +174,26 @@ Found during the build
      - medium
      - The DMA takes a stopped context's request from its port at once and answers it without a burst.
      - ``drain_held_write_abort``, ``drain_held_write_reset``, and ``a_drain_bound`` in every top-level case
+   * - A running context's load at the DMA port is taken as dropped after a one-cycle upset of ``ctx_drop[c]`` and answered as loaded with nothing written. A MODMUL then runs on a zero operand and releases a wrong result, or its first load's check ends a valid job with BAD_SIZE and no detection.
+     - high
+     - A dropped load is answered with ``ld_rsp_err`` and a dropped store with DROP, and both raise a residue detection of the context, which the fault manager ignores while it is stopped. The dropped context carries a parity bit, and a mismatch raises the detection on every context. ``a_no_drop_live`` requires ``ctx_drop[c]`` low from the allocation or retry to the next stop.
+     - ``fault_port_drop_load``
+   * - A load or store stuck in the DMA by an upset, with its owner stopped, pauses every context queued behind it for good, so no watchdog expires and FAULT stays clear.
+     - high
+     - The pause ends once the side of the bus waited on has gone WD_ALLOW cycles without a handshake. A legal burst ends within WD_ALLOW of its AR or AW, so no legal wait is cut short.
+     - ``wdog_dma_queue``, ``wdog_slow_arready``, ``wdog_slow_awready`` (legal waits still paused); no case sticks a transfer yet
+   * - At WD_ALLOW 256 with every AW held 22,000 cycles, a store waits behind another ring's completion writes and counts the whole wait, so both attempts expire.
+     - high
+     - A descriptor read or completion write in the DMA pauses the context's loads or stores like another context's transfer, under the same limit.
+     - ``wdog_behind_completion``
+   * - Answers to dropped requests of aborted jobs count among the 15 answers a paused context may see, so an abort stream ends the pause of a legal wait early.
+     - medium
+     - Only answers from the unpacker and the store engine count.
+     - ``wdog_dma_queue``, ``fault_port_drop_load``
+   * - A dropped request waiting for its answer was outside ``ctx_busy``, so a drain could end before the answer came, and the architecture's "answers them in order" did not hold for it.
+     - medium
+     - ``ctx_busy[c]`` covers a dropped request until its answer, and the architecture names the exception to the order.
+     - ``drain_held_write_abort``, ``drain_held_write_reset``
 
 Review of detection and recovery
 ================================

@@ -749,8 +749,10 @@ and the job still ends as aborted. Detections while the context is stopped
 (after an earlier detection, an abort or a ring reset), and detections after
 release other than a staged double-bit error, are not counted and do not set
 FAULT. The watchdog does not count while the context is stopped, nor while a
-load or store of the job waits behind another job's transfer in the memory
-master. CNT_ECC_UNC is the exception to all of this, since it counts every
+load or store of the job waits in the memory master behind another job's
+transfer, a descriptor read or a completion write, as long as that read or
+write side of the bus has had a handshake within the last WD_ALLOW cycles.
+CNT_ECC_UNC is the exception to all of this, since it counts every
 store read and staged word with a double-bit error and every store access to a
 context while it is scrubbed.
 

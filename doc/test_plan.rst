@@ -428,6 +428,10 @@ Injection points
      - ``u_dma.u_rd.split_addr_reg`` (next beat address of a load), polled with the split's active flag and context
      - 60
      - ``fault_load_split_addr``
+   * - 80
+     - no flip of a register: the DMA's ``ctx_drop`` input of the target context inverted for one cycle, polled with the load port's valid, ready and context
+     - 1
+     - ``fault_port_drop_load``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -548,6 +552,9 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_port_stall_load``
      - the DMA's store port held off for 12 cycles while the unpacker writes c of a CRT job
      - the skid register fills, OK without RETRIED and the model's result, nothing counted
+   * - ``fault_port_drop_load``
+     - ``ctx_drop`` of the running context high for one cycle while the first load of a four-word MODMUL is at the DMA's port, reads answered 3,000 cycles after AR
+     - the load is answered as failed and detected, CNT_RESIDUE 1, OK with RETRIED and the model's result
    * - ``fault_load_split_addr``
      - bit 0 of the next beat address of the first load of a MODEXP, before its AR
      - the split's address sum fails, CNT_RESIDUE 1, OK with RETRIED
@@ -1366,6 +1373,8 @@ read from ``wd_bound``, ``cfg_wd_allow`` and ``dma_burst``:
      - the job clock stays within B1 + B2 + 2 (3 + D + 1) + R + 1
    * - ``a_end_status``
      - ``fm_end`` carries a fault or ABORTED status
+   * - ``a_no_drop_live``
+     - ``ctx_drop[c]`` is low from the allocation of context *c*, or its ``fm_retry``, until its next stop, so the DMA drops no request of an attempt that runs
 
 With an expiry eight counts late on a copy of ``ozp_fault_ctx``,
 ``a_wdog_counted`` fires in ``watchdog_once`` for seven cycles, while the case's
