@@ -145,8 +145,9 @@ module ozp_dma (
   // once and answered without a burst, so the drain never waits behind another
   // context's transfer. The answer goes out in the first cycle in which the
   // unit behind the port gives none. It is a failure with a residue detection,
-  // which the fault manager ignores while the context is stopped, so a drop
-  // that a fault raised for a running context leads to a retry.
+  // as a failed load check is, which the fault manager ignores while the
+  // context is stopped, so a drop that a fault raised for a running context
+  // leads to a retry with a new load.
   wire          ld_drop;
   wire          ld_unit_valid;
   wire          ld_unit_ready;
