@@ -186,10 +186,10 @@ Found during the build
      - high
      - The pause ends once the side of the bus waited on has gone WD_ALLOW cycles without a handshake. A legal burst ends within WD_ALLOW of its AR or AW, so no legal wait is cut short.
      - ``wdog_dma_queue``, ``wdog_slow_arready``, ``wdog_slow_awready`` (legal waits still paused); no case sticks a transfer yet
-   * - At WD_ALLOW 256 with every AW held 22,000 cycles, a store waits behind another ring's completion writes and counts the whole wait, so both attempts expire.
+   * - A store that waits in the DMA behind other rings' completion writes counts the wait without an allowance. With more held completion AWs ahead of it than its loads' allowance covers, both attempts expire on a memory that finishes every burst within WD_ALLOW.
      - high
      - A descriptor read or completion write in the DMA pauses the context's loads or stores like another context's transfer, under the same limit.
-     - ``wdog_behind_completion``
+     - ``wdog_behind_completion`` (one held completion AW ahead, which the loads' allowance also covers, so the case passes without the fix as well)
    * - Answers to dropped requests of aborted jobs count among the 15 answers a paused context may see, so an abort stream ends the pause of a legal wait early.
      - medium
      - Only answers from the unpacker and the store engine count.
