@@ -326,6 +326,20 @@ before this release's changes), slack in ps as worst / total:
   sees its detection 5 cycles after the flip against its bound of 4, because
   the added beat carries a stale first flag and is caught at the next beat.
   No wrong result is written. The CI seed (heron) passes.
+- The watchdog's pause behind other transfers in the DMA is coarse: every
+  context's loads pause while any descriptor read is in the DMA, and its
+  stores while any completion write is, even one that runs beside its own
+  transfer. The pause ends after 15 answers to other contexts or WD_ALLOW
+  cycles without a handshake on that side of the bus. That a legal wait never
+  meets the second limit rests on WD_ALLOW covering one burst, and was reasoned
+  from the DMA's steps, not measured at small WD_ALLOW values.
+- A transfer stuck in the DMA by an upset, and any context queued behind it,
+  stays in its drain after its watchdog detection, so the block needs a reset.
+  CNT_WDOG and INT_STATUS.FAULT tell software. A flip of a dropped request's
+  held context onto another stopped context leaves the real owner unanswered,
+  and its drain waits in the same way.
+- No assertion checks that every request the DMA takes at its load or store
+  port is answered exactly once.
 - A flip that clears one copy of a held abort drops the abort: the job is
   retried and completes OK with RETRIED instead of ABORTED. A flip that starts
   a scrub in an idle bank restarts a full pass, and a job that meets it twice
