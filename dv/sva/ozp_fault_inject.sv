@@ -112,6 +112,13 @@ module ozp_fault_inject #(
   //  80     not a flip of a register: the DMA's drop input of the context in the mask's
   //         high word is inverted for one cycle. Polled with the load port's valid in
   //         bit 0, its ready in bit 1 and its context in bits 8 to 9
+  //  46     u_dma.u_unpack.beats_left_reg                      7    read beats the load still takes,
+  //         polled as 70 with the beats left in bits 24 to 30 of the low word, and with the
+  //         load port's valid in bit 0, its context in bits 8 to 9 and the loads the DMA
+  //         holds for context i in bits 16 + 4i to 18 + 4i of the high word
+  //  47     u_dma.u_wr.rsp_left_reg                            7    staging reads still to answer,
+  //         polled as 40, and with the count in bits 0 to 6, the store port's valid in bit 8
+  //         and its context in bits 16 to 17 of the high word
   localparam LOAD_BEAT = 70;
   localparam LOAD_PREV = 71;
   localparam PORT_STALL = 72;
@@ -123,6 +130,8 @@ module ozp_fault_inject #(
   localparam HELD_RESULT = 78;
   localparam SPLIT_ADDR = 79;
   localparam PORT_DROP = 80;
+  localparam LOAD_BEATS = 46;
+  localparam STORE_RESPONSES = 47;
   //  45     u_aux_alu.u_datapath answer flags: mask bit 0 flips carry1_reg (CMP LT), bit 1
   //         flag_odd_reg (CHECK ODD), bit 2 flag_zero_reg (CHECK ZERO). Polled with
   //         alu_rsp_valid in bit 0, op_reg in bits 8 to 15 and alu_rsp_ctx in bits 16 to 23.
@@ -389,7 +398,7 @@ module ozp_fault_inject #(
           value_lo[0] = ozp_pka.u_mont_array.u_wrap.wr_ptr_reg != ozp_pka.u_mont_array.u_wrap.rd_ptr_reg;
           value_lo[1] = ozp_pka.u_mont_array.u_wrap.flag_reg[ozp_pka.u_mont_array.u_wrap.rd_ptr_reg][0];
         end
-        STAGE_ADDR, STAGE_WORD, STORE_GROUP, STORE_CARRY, STORE_OFFSET, STORE_BEAT, STORE_ADDR: begin
+        STAGE_ADDR, STAGE_WORD, STORE_GROUP, STORE_CARRY, STORE_OFFSET, STORE_BEAT, STORE_ADDR, STORE_RESPONSES: begin
           value_lo[0+:3] = ozp_pka.u_dma.u_wr.state_reg;
           value_lo[5] = ozp_pka.u_dma.u_wr.w_valid_reg;
           value_lo[8+:2] = ozp_pka.u_dma.u_wr.ctx_reg;
@@ -412,7 +421,7 @@ module ozp_fault_inject #(
           value_lo[16+:5] = ozp_pka.u_exp_seq.g_ctx[2].u_ctx.state_reg;
           value_lo[24+:5] = ozp_pka.u_exp_seq.g_ctx[3].u_ctx.state_reg;
         end
-        LOAD_BEAT, LOAD_PREV, PORT_STALL: begin
+        LOAD_BEAT, LOAD_PREV, PORT_STALL, LOAD_BEATS: begin
           value_lo[0+:3] = ozp_pka.u_dma.u_unpack.state_reg;
           value_lo[5] = ozp_pka.u_dma.skid_valid_reg;
           value_lo[4] = ozp_pka.u_dma.u_unpack.beat_valid_reg;
@@ -467,6 +476,20 @@ module ozp_fault_inject #(
         end
         default: ;
       endcase
+      if (point == LOAD_BEATS) begin
+        value_lo[24+:7] = ozp_pka.u_dma.u_unpack.beats_left_reg;
+        value_hi[0] = ozp_pka.u_dma.ld_req_valid;
+        value_hi[8+:2] = ozp_pka.u_dma.ld_req_ctx;
+        value_hi[16+:3] = ozp_pka.u_dma.load_count_reg[0];
+        value_hi[20+:3] = ozp_pka.u_dma.load_count_reg[1];
+        value_hi[24+:3] = ozp_pka.u_dma.load_count_reg[2];
+        value_hi[28+:3] = ozp_pka.u_dma.load_count_reg[3];
+      end
+      if (point == STORE_RESPONSES) begin
+        value_hi[0+:7] = ozp_pka.u_dma.u_wr.rsp_left_reg;
+        value_hi[8] = ozp_pka.u_dma.st_req_valid;
+        value_hi[16+:2] = ozp_pka.u_dma.st_req_ctx;
+      end
 
       ozp_fault_poll(point, value_lo, value_hi, mask_lo, mask_hi);
 
@@ -642,6 +665,14 @@ module ozp_fault_inject #(
         if (point == LOAD_PREV && mask_hi != 0) begin
           force ozp_pka.u_dma.u_unpack.shift_reg = ozp_pka.u_dma.u_unpack.shift_reg ^ mask_hi[3:0];
           release ozp_pka.u_dma.u_unpack.shift_reg;
+        end
+        if (point == LOAD_BEATS) begin
+          force ozp_pka.u_dma.u_unpack.beats_left_reg = ozp_pka.u_dma.u_unpack.beats_left_reg ^ mask_lo[6:0];
+          release ozp_pka.u_dma.u_unpack.beats_left_reg;
+        end
+        if (point == STORE_RESPONSES) begin
+          force ozp_pka.u_dma.u_wr.rsp_left_reg = ozp_pka.u_dma.u_wr.rsp_left_reg ^ mask_lo[`OZP_LEN_W-1:0];
+          release ozp_pka.u_dma.u_wr.rsp_left_reg;
         end
         if (point == PORT_DROP) begin
           drop_held = 1'b1;

@@ -15,6 +15,7 @@
 #include "bench.h"
 #include "cases.h"
 #include "keys.h"
+#include "ref_openssl.h"
 #include "verilated.h"
 
 namespace {
@@ -66,6 +67,8 @@ enum Point : int {
   P_RESULT_BUFFER = 28,
   P_ALU_SUM = 30,
   P_ALU_FLAGS = 45,
+  P_LOAD_BEATS = 46,
+  P_STORE_RESPONSES = 47,
 };
 
 enum EventKind : int {
@@ -2733,6 +2736,191 @@ unsigned test_check_flip(const Case& c) {
   return finish_aimed(c, bench, id, before, "verify", ran);
 }
 
+// A TRANSFER STUCK IN THE DMA
+
+// Wait from a hand-off to wd_start, with the registered count enable and the
+// expiry register after it
+const uint64_t kStuckSlack = 512;
+
+// AXI bursts of a MODEXP or MODMUL, its operand reads and its result, each
+// string on a page of its own
+uint64_t job_bursts(const Descriptor& d) {
+  const uint64_t length = 8ull * d.n_words();
+  std::vector<std::pair<uint64_t, uint64_t>> strings = {{d.ptr(D_PTR_N), length}, {d.ptr(D_PTR_A), length},
+                                                        {d.ptr(D_PTR_RESULT), length}};
+  if (d.opcode() == OP_MODMUL) strings.push_back({d.ptr(D_PTR_B), length});
+  if (d.opcode() == OP_MODEXP) strings.push_back({d.ptr(D_PTR_X), (d.x_bits() + 7) / 8});
+  if (d.flags() & FLAG_R2N) strings.push_back({d.ptr(D_PTR_R2N), length});
+  uint64_t bursts = 0;
+  for (const auto& string : strings) bursts += (((string.first & 15) + string.second + 15) / 16 + 15) / 16;
+  return bursts;
+}
+
+BigNum reference_result(const JobSpec& spec) {
+  if (spec.opcode == OP_MODMUL) return ref::mod_mul(spec.a, spec.b, spec.n);
+  return ref::mod_exp(spec.a, spec.x.low_bits(spec.x_bits), spec.n);
+}
+
+// One flip leaves a transfer of ring 0's job stuck in the DMA while ring 1's
+// job waits behind it. With side=load, the unpacker's beat count of the first
+// load of a MODMUL is raised by mask=, so it waits for beats that never come,
+// and ring 1's MODMUL loads behind it. With side=store, the store engine's
+// count of staging reads to answer is raised as ring 0's result is staged,
+// and ring 1's MODEXP then stores behind it. Both contexts must expire within
+// their bounds once that side of the bus has gone WD_ALLOW cycles without a
+// handshake, and no result may be written. A block reset then brings the
+// engine back, and a new job on each ring ends with the model's and
+// OpenSSL's result.
+unsigned test_dma_stuck(const Case& c) {
+  Bench bench(options(c));
+  HubScope scope(bench);
+  const bool store = c.text("side", "load") == "store";
+  const uint32_t allow = uint32_t(c.get("allow", 2000));
+  const uint64_t mask = uint64_t(c.get("mask", 64));
+  const int point = store ? P_STORE_RESPONSES : P_LOAD_BEATS;
+  bench.reset(8);
+  setup_rings(bench, 2, 0);
+  bench.reg_write(R_WD_ALLOW, allow);
+  bench.enable(true);
+  Placer placer(bench);
+  std::mt19937_64& rng = bench.rng();
+
+  // ring 0's MODMUL and ring 1's MODMUL or MODEXP
+  std::array<JobSpec, 2> specs;
+  specs[0] = modexp_spec(rng, unsigned(c.get("s", 4)), 1, 8);
+  specs[0].opcode = OP_MODMUL;
+  specs[0].b = BigNum::random_below(specs[0].n, rng);
+  if (store) {
+    specs[1] = modexp_spec(rng, unsigned(c.get("other_s", 4)), unsigned(c.get("w", 4)), unsigned(c.get("xbits", 256)));
+  } else {
+    specs[1] = modexp_spec(rng, unsigned(c.get("other_s", 1)), 1, 8);
+    specs[1].opcode = OP_MODMUL;
+    specs[1].b = BigNum::random_below(specs[1].n, rng);
+  }
+  std::array<int, 2> ids;
+  std::array<uint64_t, 2> bound;
+  for (unsigned ring = 0; ring < 2; ring++) {
+    const Descriptor d = build(bench, placer, specs[ring], kTargetTag + ring);
+    ids[ring] = bench.add_job(ring, d, "ring " + std::to_string(ring) + (ring ? " waiting" : " stuck"));
+    bench.jobs()[ids[ring]].forced_status = ST_FAULT_WATCHDOG;
+    bench.jobs()[ids[ring]].flags_either = true;
+    bound[ring] = watchdog_bound(d) + allow * job_bursts(d);
+    printf("    %s: bound %llu cycles with WD_ALLOW %u for %llu bursts\n", bench.jobs()[ids[ring]].label.c_str(),
+           (unsigned long long)bound[ring], allow, (unsigned long long)job_bursts(d));
+  }
+
+  std::array<int, 2> ctx{-1, -1};
+  std::array<uint64_t, 2> handoff{}, expiry{}, expiry_count{};
+  std::array<unsigned, 2> answered{};
+  bool flipped = false, behind = false, over = false;
+  uint64_t flip_cycle = 0;
+  hub.on_event = [&](const Event& e) {
+    for (unsigned ring = 0; ring < 2; ring++) {
+      if (e.kind == EV_JOB && uint32_t(e.arg1) == kTargetTag + ring) {
+        ctx[ring] = e.arg0;
+        handoff[ring] = e.cycle;
+      }
+      if (e.arg0 != ctx[ring]) continue;
+      if (e.kind == EV_LOAD) answered[ring]++;
+      if (e.kind == EV_EXPIRE && !expiry[ring]) expiry[ring] = e.cycle;
+      if (e.kind == EV_WD_COUNT && e.arg2 == 2 && !expiry_count[ring]) expiry_count[ring] = uint64_t(e.arg1);
+    }
+  };
+  hub.arm = [&](unsigned, unsigned) { return ctx[0] < 0 || over ? -1 : point; };
+  hub.poll = [&](int, uint64_t value, uint64_t waiting, uint64_t& low, uint64_t&) {
+    const unsigned state = unsigned(value & 7), unit_ctx = unsigned((value >> 8) & 3);
+    if (flipped) {
+      // ring 1's request at the port, or a load of it held in the DMA
+      if (ctx[1] < 0) return;
+      if (store) behind |= ((waiting >> 8) & 1) && int((waiting >> 16) & 3) == ctx[1];
+      else behind |= ((waiting & 1) && int((waiting >> 8) & 3) == ctx[1]) || ((waiting >> (16 + 4 * ctx[1])) & 7);
+      return;
+    }
+    if (int(unit_ctx) != ctx[0] || state != 1) return;
+    if (!store && (!((value >> 4) & 1) || answered[0])) return;
+    low = mask;
+    flipped = true;
+    flip_cycle = bench.cycle();
+    printf("    flip of point %d (mask %s) at cycle %llu, %llu after the hand-off, count %llu before it\n", point,
+           hex(mask).c_str(), (unsigned long long)flip_cycle, (unsigned long long)(flip_cycle - handoff[0]),
+           (unsigned long long)(store ? waiting & 127 : (value >> 24) & 127));
+  };
+
+  // The count of each context runs from the latest of the flip, its
+  // watchdog start and the end of the quiet limit after the last burst
+  // the memory held, so it must have expired by its bound after that.
+  uint64_t last_busy = 0;
+  std::array<bool, 2> checked{};
+  const uint64_t give_up = 4 * (bound[0] + bound[1]) + 200000;
+  bench.run_until([&] {
+    if (!bench.mem().idle()) last_busy = bench.cycle();
+    if (!flipped) return false;
+    for (unsigned ring = 0; ring < 2; ring++) {
+      if (checked[ring] || ctx[ring] < 0) continue;
+      const uint64_t start = std::max({flip_cycle, handoff[ring] + kStuckSlack, last_busy + 1 + allow});
+      const uint64_t limit = start + bound[ring] + kStuckSlack;
+      if (bench.cycle() < limit) continue;
+      checked[ring] = true;
+      const std::string& label = bench.jobs()[ids[ring]].label;
+      if (!expiry[ring]) {
+        bench.fail(label + ": context " + std::to_string(ctx[ring]) + " has not expired by cycle " +
+                   std::to_string(limit) + ", its bound after cycle " + std::to_string(start));
+      } else {
+        printf("    %s: context %d handed off at cycle %llu, expired at %llu with count %llu, limit %llu\n",
+               label.c_str(), ctx[ring], (unsigned long long)handoff[ring], (unsigned long long)expiry[ring],
+               (unsigned long long)expiry_count[ring], (unsigned long long)limit);
+      }
+    }
+    return checked[0] && checked[1];
+  }, give_up);
+  over = true;
+  const uint64_t stop_cycle = bench.cycle();
+
+  if (!flipped) {
+    bench.fail("the flip was never made");
+    return finish(bench, false);
+  }
+  if (!checked[0] || !checked[1]) bench.fail("the limits were not reached in " + std::to_string(give_up) + " cycles");
+  printf("    last burst held by the memory at cycle %llu\n", (unsigned long long)last_busy);
+  if (!behind) bench.fail(std::string("ring 1's ") + (store ? "store" : "load") + " never waited behind the stuck one");
+  const uint32_t watchdog = bench.reg_read(R_CNT_WDOG), int_status = bench.reg_read(R_INT_STATUS);
+  printf("    cycle %llu: CNT_WDOG %u, INT_STATUS %s\n", (unsigned long long)stop_cycle, watchdog,
+         hex(int_status).c_str());
+  if (watchdog < 2) bench.fail("CNT_WDOG is " + std::to_string(watchdog) + " at the limit, expected one count per context");
+  if (!(int_status & kFaultBit)) bench.fail("INT_STATUS.FAULT clear at the limit");
+  for (int id : ids) {
+    const Job& job = bench.jobs()[id];
+    report_job(job);
+    if (job.result_started) bench.fail(job.label + ": a result AW was issued");
+    const uint64_t length = 8ull * job.desc.n_words();
+    if (bench.mem().read_bytes(job.desc.ptr(D_PTR_RESULT), length) != std::vector<uint8_t>(length, kResultFill))
+      bench.fail(job.label + ": result memory changed");
+  }
+
+  // block reset, then a new job on each ring
+  bench.reset(8);
+  setup_rings(bench, 2, 0);
+  bench.reg_write(R_WD_ALLOW, allow);
+  bench.enable(true);
+  std::array<int, 2> after;
+  for (unsigned ring = 0; ring < 2; ring++) {
+    JobSpec spec = specs[ring];
+    spec.a = BigNum::random_below(spec.n, rng);
+    const Descriptor d = build(bench, placer, spec, 0x4000 + ring);
+    after[ring] = bench.add_job(ring, d, "ring " + std::to_string(ring) + " after the reset");
+    specs[ring] = spec;
+  }
+  const bool ran = run_all(bench);
+  for (unsigned ring = 0; ring < 2; ring++) {
+    const Job& job = bench.jobs()[after[ring]];
+    report_job(job);
+    const uint64_t length = 8ull * job.desc.n_words();
+    if (bench.mem().read_bytes(job.desc.ptr(D_PTR_RESULT), length) != reference_result(specs[ring]).to_be(length))
+      bench.fail(job.label + ": result in memory differs from OpenSSL");
+  }
+  return finish_idle(c, bench, ran);
+}
+
 }  // namespace
 
 namespace tb {
@@ -2766,4 +2954,5 @@ void register_fault_tests() {
   test_registry()["fault_release_meets"] = test_release_meets;
   test_registry()["fault_release_flip"] = test_release_flip;
   test_registry()["fault_check_flip"] = test_check_flip;
+  test_registry()["fault_dma_stuck"] = test_dma_stuck;
 }
