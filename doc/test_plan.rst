@@ -449,6 +449,14 @@ Injection points
      - no flip of a register: the DMA's ``ctx_drop`` input of the target context inverted for one cycle, polled with the load port's valid, ready and context
      - 1
      - ``fault_port_drop_load``
+   * - 46
+     - ``u_dma.u_unpack.beats_left_reg`` (read beats the load still takes), polled as 70 with the load port and the loads the DMA holds for each context
+     - 7
+     - ``fault_dma_stuck_load``
+   * - 47
+     - ``u_dma.u_wr.rsp_left_reg`` (staging reads still to answer), polled as point 40 with the store port
+     - 7
+     - ``fault_dma_stuck_store``
 
 Store words are addressed by context, half and word. Half *h* of context *c* is
 ``u_opstore.gen_bank[2c + h]``, and its 72-bit code sits in the low bits of the
@@ -572,6 +580,12 @@ RETRIED, and CNT_RETRY counts it.
    * - ``fault_port_drop_load``
      - ``ctx_drop`` of the running context high for one cycle while the first load of a four-word MODMUL is at the DMA's port, reads answered 3,000 cycles after AR
      - the load is answered as failed and detected, CNT_RESIDUE 1, OK with RETRIED and the model's result
+   * - ``fault_dma_stuck_load``
+     - bit 6 of the unpacker's beat count in the first load of a four-word MODMUL on ring 0, so it waits for beats that never come, with a one-word MODMUL on ring 1 loading behind it, WD_ALLOW 2,000
+     - each context expires by its bound (with WD_ALLOW for every burst of the job) after the latest of the flip, its hand-off plus 512 cycles and WD_ALLOW after the last burst the memory held, plus 512 cycles. CNT_WDOG is at least 2 and FAULT is set at that limit, no result byte is written, and after a block reset a new job on each ring ends OK with the model's and OpenSSL's result
+   * - ``fault_dma_stuck_store``
+     - bit 6 of the store engine's count of staging reads to answer as the result of a one-word MODMUL on ring 0 is staged, with a four-word MODEXP on ring 1 storing behind it
+     - as ``fault_dma_stuck_load``
    * - ``fault_load_split_addr``
      - bit 0 of the next beat address of the first load of a MODEXP, before its AR
      - the split's address sum fails, CNT_RESIDUE 1, OK with RETRIED
