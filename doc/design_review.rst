@@ -190,6 +190,10 @@ Found during the build
      - high
      - A descriptor read or completion write in the DMA pauses the context's loads or stores like another context's transfer, under the same limit.
      - ``wdog_behind_completion`` (one held completion AW ahead, which the loads' allowance also covers, so the case passes without the fix as well)
+   * - A load that fails its check (or is dropped by an upset) and answers before the watchdog starts ends the job with BUS_ERROR in the cycle the watchdog arms, while the fault manager acts on the detection held in the DMA and retries the context. The retry reaches a context that has not drained, and a completion is written for a job that is being retried.
+     - high
+     - The context waits in its load wait for the fault manager's stop while the DMA holds a residue detection for it, so the detection wins over the bus error as the interface states.
+     - ``fault_port_drop_load_fast``
    * - Answers to dropped requests of aborted jobs count among the 15 answers a paused context may see, so an abort stream ends the pause of a legal wait early.
      - medium
      - Only answers from the unpacker and the store engine count.

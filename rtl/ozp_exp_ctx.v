@@ -26,6 +26,7 @@ module ozp_exp_ctx #(
     input  wire        dma_st_other,  // the DMA's store in progress is another context's
     input  wire        ld_rsp_other,
     input  wire        st_rsp_other,
+    input  wire        dma_det,  // a residue detection held in the DMA
 
     // OPERAND LOADS
     output wire                    ld_req,
@@ -487,11 +488,13 @@ module ozp_exp_ctx #(
           end
         end
         S_LOAD_WAIT: begin
-          // a check already sent is answered before the job ends
+          // A check already sent is answered before the job ends. A failed
+          // load that also holds a detection in the DMA waits for the fault
+          // manager's stop, because the detection wins over the bus error.
           if ((ld_count_reg == 4'd0) && !ld_taken && !wd_early_reg) begin
             if (!ld_err_reg) begin
               state_reg <= S_CHECK;
-            end else if (!alu_sent_reg) begin
+            end else if (!alu_sent_reg && !dma_det) begin
               status_reg <= `OZP_ST_BUS_ERROR;
               state_reg  <= S_DONE;
             end

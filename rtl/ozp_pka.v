@@ -566,6 +566,7 @@ module ozp_pka #(
       .st_rsp_status (st_rsp_status),
       .dma_ctx_busy  (dma_ctx_busy),
       .dma_ld_other  (dma_ld_other),
+      .dma_det       (st_res_err),
       .dma_st_other  (dma_st_other),
       .dma_ld_rsp_drop(dma_ld_rsp_drop),
       .dma_st_rsp_drop(dma_st_rsp_drop),

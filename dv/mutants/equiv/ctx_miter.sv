@@ -18,6 +18,7 @@
     .dma_st_other (dma_st_other), \
     .ld_rsp_other (ld_rsp_other), \
     .st_rsp_other (st_rsp_other), \
+    .dma_det      (dma_det), \
     .ld_req       (ld_req), \
     .ld_haddr     (ld_haddr), \
     .ld_bytes     (ld_bytes), \
@@ -82,7 +83,7 @@
     + `OZP_ALU_OP_W + `OZP_ALU_ARG_W + 2 * `OZP_ACMD_W + 2 * (pos_w) + 2 * (`OZP_BANK_AW + 1) + `OZP_RES_W + 3)
 
 // Input bits of one context
-`define CTX_IN_W (22 + 2 * 7 + 8 + `OZP_DESC_W + `OZP_AF_W + `OZP_RES_W + `OZP_NUM_SLOT + `OZP_MAX_WIN)
+`define CTX_IN_W (23 + 2 * 7 + 8 + `OZP_DESC_W + `OZP_AF_W + `OZP_RES_W + `OZP_NUM_SLOT + `OZP_MAX_WIN)
 
 // One job context, unmutated or mutated, with its inputs and its outputs each in one bus
 module ctx_copy #(
@@ -103,6 +104,7 @@ module ctx_copy #(
   wire                     dma_st_other;
   wire                     ld_rsp_other;
   wire                     st_rsp_other;
+  wire                     dma_det;
   wire                     ld_taken;
   wire                     ld_rsp;
   wire                     ld_rsp_err;
@@ -171,7 +173,7 @@ module ctx_copy #(
   wire                           det_desc;
 
   assign {
-    job_start, job_desc, done_taken, wd_taken, dma_ld_other, dma_st_other, ld_rsp_other, st_rsp_other, ld_taken, ld_rsp, ld_rsp_err,
+    job_start, job_desc, done_taken, wd_taken, dma_ld_other, dma_st_other, ld_rsp_other, st_rsp_other, dma_det, ld_taken, ld_rsp, ld_rsp_err,
     st_taken, st_rsp, st_rsp_status, dma_busy, alu_taken, alu_accept, alu_rsp, alu_rsp_flags, alu_rsp_res,
     slot_grant, slot_grant_id, slot_idle, cmd_taken, chain_done, flush_taken,
     win_taken, win_rsp, win_bits, win_check, fm_stop, fm_end, fm_retry, fm_end_status, rel_grant
