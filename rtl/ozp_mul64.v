@@ -1,6 +1,6 @@
 // 64 x 64 multiplier, its 64 partial-product rows reduced in one carry-save tree and registered.
 module ozp_mul64 #(
-    parameter PROD_W = 128  // 64 keeps only the low half, from the ten tiles that reach it
+    parameter PROD_W = 128  // 64 keeps only the low half
 ) (
     input  wire              clk,
     input  wire [      63:0] a,
@@ -48,8 +48,7 @@ module ozp_mul64 #(
   // boundary are written out so that the simulator works on native words.
 
   // PARTIAL PRODUCTS
-  // Row k holds the k-th partial product of the four tiles that share b
-  // digit k / 16. Those tiles do not overlap, so each row is one vector.
+  // Row k is a shifted left by k where bit k of b is set
   wire [ROWS*WORD_W-1:0] rows_lo;
 
   genvar k;
