@@ -232,15 +232,13 @@ this release:
 | `ozp_mont_wrap` | 11,520 | 6 | +72.7 |
 | `ozp_mont_array` at `NUM_PE` 2 (`SYNTH_PARAMS="NUM_PE=2" syn/synth.sh ozp_mont_array`) | 252,869 | 28 | +18.9 |
 | `ozp_aux_alu` | 39,102 | 2 | +139.9 |
-| `ozp_exp_seq` | 71,222 to 80,004 | | +45.8 to +93.0 |
-| `ozp_fault_mgr` | 4,113 | | +212.2 |
+| `ozp_exp_seq`, on 1318837 | 82,722 | | +84.5 |
+| `ozp_fault_mgr`, on 1318837 | 4,799 | | +185.9 |
 | `ozp_regs` | 10,379 | | +450.2 |
-| `ozp_dma` | 53,628 | | +7.5 |
+| `ozp_dma`, on 1318837 | 54,195 | | −31.2 |
 | `ozp_opstore` | 10,777 | 16 | +298.4 |
 | `ozp_ring_mgr` | 12,457 | | +311.4 |
 
-The sequencer was synthesized separately on the schedule changes and on the
-descriptor checks, before the two were merged, so its row gives both runs.
 
 Layout on ASAP7 at 575 MHz (`make pnr UNIT=<unit>`, whole units, on the RTL
 before this release's changes), slack in ps as worst / total:
@@ -286,6 +284,12 @@ before this release's changes), slack in ps as worst / total:
   multipliers the row-to-row skew would exceed D = 4 (architecture note,
   Processing element). `make synth-unit UNIT=ozp_mont_pe` on 8f6c9fb gives
   105,707 cells per element, 94,598 of them in the five multipliers.
+- `make synth-unit UNIT=ozp_dma` misses 575 MHz by 31.2 ps on 1318837 (it
+  had +7.5 ps before the watchdog and drop changes). The failing paths run
+  from the `ctx_drop` input, which the unit SDC gives 520 ps of input delay,
+  through the unpacker's write gating and the store port arbitration to the
+  read-beat queue's count. In the whole design `ctx_drop` is a decode of the
+  fault manager's job state register. The path has not been fixed.
 - Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
   `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
   hardened through `BLOCKS` while the element uses it at two widths
