@@ -149,8 +149,9 @@ Proofs in `make formal`:
 
 ## Measured results
 
-Figures from this machine, on the commit that carries this README unless a row
-says otherwise. Each names the make target that measured it. The memory model
+Figures from this machine, on 1318837 unless a row says otherwise. The commits
+after it change documents, comments and the unit synthesis rows only. Each
+figure names the make target that measured it. The memory model
 returns the first beat of a read burst 100 cycles after its AR handshake, or
 later behind the beats of an earlier burst, and the write response 100 cycles
 after the AW handshake once the last W beat has arrived.
@@ -167,20 +168,15 @@ after the AW handshake once the last W beat has arrived.
 | RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 700,439 / 733,426 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 95.7 % (12 jobs, 1,191,853 cycles) | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 184 passed, 0 failed, 4 listed known failures (`crt_target_2048`, `fault_load_split_addr`, `fault_row_count`, `fault_row_count_skip2`) | | `make test-top` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 202 passed, 0 failed, 3 listed known failures (`crt_target_2048`, `fault_load_split_addr`, `fault_row_count`) | | `make test-top` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 80 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
 | Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 8 of 8 result-changing flips caught | 99.9 % | `make test-faults` |
-| Coverage of `make test`'s top-level, array and ALU runs | lines 5,168 / 5,176 (99.8 %), branches 1,611 / 1,628 (99.0 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
-| Proofs | 6 of 6 pass in 114 s | | `make formal` |
+| Coverage of `make test`'s top-level, array and ALU runs | lines 5,220 / 5,228 (99.8 %), branches 1,641 / 1,656 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
+| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress COVERAGE=0 REGRESS_JOBS=2` |
+| Proofs | 6 of 6 pass in 55 s | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores, clean clone, empty HOME | lint 33 s, elab 70 s, test 645 s, coverage 20 s, `registers` at `NUM_PE` 2 172 s, formal 114 s, equiv 174 s, mutants 605 s, about 31 min in all (the steps after coverage ran in the same clone after fixes, see below) | 30 min | `bash .ci/run` |
-
-The `.ci/run` figures come from one clean clone. Its coverage step failed on
-three exclusion rows that the merges had moved, so the rows, the job context
-miter (two new context ports) and a build guard of the new fault test files
-were fixed, and the remaining steps were run in the same clone with those
-files. No single `.ci/run` has gone end to end on this commit.
+| `.ci/run` wall time, 8 cores, clean clone, empty HOME, end to end with exit 0 | lint 14 s, elab 30 s, test 371 s, coverage 16 s, `NUM_PE` 2 cases 80 s, formal 55 s, equiv 93 s, mutants 278 s, 937 s in all | 30 min | `bash .ci/run` |
 
 RSA-2048 CRT by phase, R² supplied, cycles from the descriptor fetch
 (`crt_target_2048` prints them):
@@ -207,7 +203,6 @@ this one:
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed), on the RTL before the detection and schedule changes of this release | all | `make regress REGRESS_JOBS=2` |
 | Fault campaign, 10,000 single-bit flips of seed merlin into array registers, accumulators, slot buffers, the wrap FIFO and store words | 367 of 367 result-changing flips caught (100.00 %), 453 caught, 9,547 masked, none escaped or hung, 190 store errors corrected, on an older RTL | 99.9 % | `make faults FAULTS_JOBS=5` |
 | Fault campaign, control set, first 297 of 2,000 flips of seed kestrel, on the RTL before the control-state fixes | 2 of 35 result-changing flips caught; 20 caught, 244 masked, 24 escaped, 9 hung | | `make faults FAULTS_SET=control FAULTS_JOBS=2 FAULTS_SECONDS=4181` |
 | Gate level, MODEXP and CRT on the `NUM_PE` 2 netlist of the RTL before this release's changes, from X | both match the model and OpenSSL, 12,352 cycles, every control output known from the first cycle after reset | pass | `make gate` |
@@ -373,9 +368,6 @@ before this release's changes), slack in ps as worst / total:
   and LEF do not state them.
 - Files over the split point of about 600 lines of logic: `ozp_mont_slot.v`,
   `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
-- The 2,000-job regression, `make test-top TOP_SET=full` as a whole and the
-  fault campaigns have not been run on this commit.
-- `.ci/run` takes about 31 minutes on eight cores, above the half-hour aim.
-  From the case times it is estimated at about two hours on two cores, close
-  to CI's limit. The top-level cases, the equivalence proofs and the mutant
-  rebuilds are most of it.
+- `make test-top TOP_SET=full` as a whole, the fault campaigns, `make gate`
+  and `make pnr` have not been run on this commit.
+- `.ci/run` has not been timed on two cores. It took 937 s on eight.
