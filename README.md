@@ -77,9 +77,11 @@ the verification plan in `doc/test_plan.rst`. Software uses
   operation's busy time, CRT verification, SECDED in the store and in the DMA's
   staging buffer (corrections counted in CNT_ECC_COR), a residue check of the
   released result against the residue of the ALU's final write, per-context
-  watchdogs with a closed-form bound, retry once from the stored operands (or
-  with a new load), fault status and scrub after a second failure, fault
-  counters (one count per failed attempt) and the FAULT interrupt.
+  watchdogs with a closed-form bound (WD_ALLOW for every burst of the attempt,
+  and no count while a transfer of the job waits behind another in the DMA),
+  retry once from the stored operands (or with a new load), fault status and
+  scrub after a second failure, fault counters (one count per failed attempt)
+  and the FAULT interrupt.
 - Checks of control and address state: even parity on every product command,
   inverted by the chain program on a fault of its window answers, held table
   addresses, squaring counters or window count; parity on the slots' load,
