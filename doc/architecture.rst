@@ -1541,13 +1541,12 @@ one per product with FOLD) and W_io the words loaded plus the s words of the
 result. The two halves of a CRT job are counted as if they ran one after the
 other. The fault manager adds WD_ALLOW for every AXI burst of the attempt as
 soon as the DMA offers it, including bursts offered before the watchdog is
-armed. The count runs only while
-the context has work outstanding and none of its chains waits for a slot, and it
-stops while the context waits for an ALU grant or while one of its loads or
-stores waits in the DMA behind another context's transfer, a descriptor read or
-a completion write. The ALU term
-covers the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after
-it and a five-cycle bank wait on each of its store accesses.
+armed. The count runs only while the context has work outstanding and none of
+its chains waits for a slot, and it stops while the context waits for an ALU
+grant or while one of its loads or stores waits in the DMA behind another
+context's transfer, a descriptor read or a completion write. The ALU term covers
+the longest operation (FOLD, 11 L + 67 cycles), the 131-cycle wipe after it and
+a five-cycle bank wait on each of its store accesses.
 
 The DMA serves loads in the order it takes them and stores one at a time, so the
 context that owns the oldest load, or the store in progress, keeps counting, and
