@@ -755,6 +755,9 @@ FAULT. The watchdog does not count while the context is stopped, nor while a
 load or store of the job waits in the memory master behind another job's
 transfer, a descriptor read or a completion write, as long as that read or
 write side of the bus has had a handshake within the last WD_ALLOW cycles.
+A valid job gets no watchdog detection from a memory that finishes every burst,
+from the cycle its AR or AW is valid to its last response, in fewer than
+WD_ALLOW cycles, whatever the backpressure within that time.
 CNT_ECC_UNC is the exception to all of this, since it counts every
 store read and staged word with a double-bit error and every store access to a
 context while it is scrubbed.
