@@ -99,6 +99,7 @@ module ozp_dma_unpack (
   wire [2*WW-1:0] window_shifted;
   wire [  WW-1:0] word;
   wire            drop;
+  reg             drop_reg;
   wire            emit;
   wire            step;
   wire            beat_load;
@@ -130,7 +131,18 @@ module ozp_dma_unpack (
   wire unused_window = &{1'b0, window_shifted[2*WW-1:WW]};
 
   // STORE WRITE REQUEST
-  assign wr_valid = !drop && (((state_reg == U_DATA) && emit) || (state_reg == U_ZERO));
+  // The request takes the drop a cycle late, off the store port arbitration
+  // path. A stopped context can get one more word, which its scrub clears
+  // after the drain, and a live one can wait a cycle after a stopped one.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg <= 1'b0;
+    end else begin
+      drop_reg <= drop;
+    end
+  end
+
+  assign wr_valid = !drop_reg && (((state_reg == U_DATA) && emit) || (state_reg == U_ZERO));
   assign wr_addr  = (state_reg == U_ZERO) ? zero_addr_reg : data_addr_reg;
   assign wr_data  = (state_reg == U_ZERO) ? {WW{1'b0}} : word;
 
