@@ -152,8 +152,10 @@ Proofs in `make formal`:
 ## Measured results
 
 Figures from this machine, on 1318837 unless a row says otherwise. The commits
-after it change documents, comments and the unit synthesis rows only. Each
-figure names the make target that measured it. The memory model
+after it change documents, comments and one DMA write request, whose cycle
+delay only a stopped context can see (checked with 25 load, drop, abort and
+reset cases and `make equiv` on 4287ce0). Each figure names the make target that
+measured it. The memory model
 returns the first beat of a read burst 100 cycles after its AR handshake, or
 later behind the beats of an earlier burst, and the write response 100 cycles
 after the AW handshake once the last W beat has arrived.
@@ -232,7 +234,7 @@ this release:
 | `ozp_exp_seq`, on 1318837 | 82,722 | | +84.5 |
 | `ozp_fault_mgr`, on 1318837 | 4,799 | | +185.9 |
 | `ozp_regs` | 10,379 | | +450.2 |
-| `ozp_dma`, on 1318837 | 54,195 | | −31.2 |
+| `ozp_dma`, on 4287ce0 | 54,194 | | +88.5 |
 | `ozp_opstore` | 10,777 | 16 | +298.4 |
 | `ozp_ring_mgr` | 12,457 | | +311.4 |
 
@@ -281,12 +283,6 @@ before this release's changes), slack in ps as worst / total:
   multipliers the row-to-row skew would exceed D = 4 (architecture note,
   Processing element). `make synth-unit UNIT=ozp_mont_pe` on 8f6c9fb gives
   105,707 cells per element, 94,598 of them in the five multipliers.
-- `make synth-unit UNIT=ozp_dma` misses 575 MHz by 31.2 ps on 1318837 (it
-  had +7.5 ps before the watchdog and drop changes). The failing paths run
-  from the `ctx_drop` input, which the unit SDC gives 520 ps of input delay,
-  through the unpacker's write gating and the store port arbitration to the
-  read-beat queue's count. In the whole design `ctx_drop` is a decode of the
-  fault manager's job state register. The path has not been fixed.
 - Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
   `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
   hardened through `BLOCKS` while the element uses it at two widths
