@@ -152,10 +152,10 @@ Proofs in `make formal`:
 ## Measured results
 
 Figures from this machine, on 1318837 unless a row says otherwise. The commits
-after it change documents, comments and one DMA write request, whose cycle
-delay only a stopped context can see (checked with 25 load, drop, abort and
-reset cases and `make equiv` on 4287ce0). Each figure names the make target that
-measured it. The memory model
+after it change documents, comments and one DMA write request, whose timing
+changes only around a stopped context (checked with 25 load, drop, abort and
+reset cases and `make equiv` on 4287ce0). Each figure names the make target
+that measured it. The memory model
 returns the first beat of a read burst 100 cycles after its AR handshake, or
 later behind the beats of an earlier burst, and the write response 100 cycles
 after the AW handshake once the last W beat has arrived.
