@@ -221,7 +221,9 @@ Operand load and result store (sequencer to DMA)
   nothing is written and the status is DROP. Once the first AW is out, every beat
   of the store is written.
 * ``ctx_drop[c]`` also discards the store writes of any load of context *c*
-  still in flight. Its responses are still consumed and ``ld_rsp`` still given.
+  still in flight, from the cycle after it rises, so one more word can reach
+  the store before the scrub. Its responses are still consumed and ``ld_rsp``
+  still given.
 * A request of context *c* that is still at the port while ``ctx_drop[c]`` is
   high is taken at once and answered without a burst, as a failure. A load is
   answered with ``ld_rsp_err`` and a store with DROP, and both raise
