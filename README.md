@@ -151,11 +151,11 @@ Proofs in `make formal`:
 
 ## Measured results
 
-Figures from this machine, on 1318837 unless a row says otherwise. The commits
-after it change documents, comments and one DMA write request, whose timing
-changes only around a stopped context (checked with 25 load, drop, abort and
-reset cases and `make equiv` on 4287ce0). Each figure names the make target
-that measured it. The memory model
+Figures from this machine. The `.ci/run` rows are from 1908940, the last
+commit that changes RTL or tests, and the other rows from 1318837 unless a row
+says otherwise. Between the two, only comments and one DMA write request
+changed, whose timing differs only around a stopped context. Each figure names
+the make target that measured it. The memory model
 returns the first beat of a read burst 100 cycles after its AR handshake, or
 later behind the beats of an earlier burst, and the write response 100 cycles
 after the AW handshake once the last W beat has arrived.
@@ -176,11 +176,11 @@ after the AW handshake once the last W beat has arrived.
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 80 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
 | Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 8 of 8 result-changing flips caught | 99.9 % | `make test-faults` |
-| Coverage of `make test`'s top-level, array and ALU runs | lines 5,220 / 5,228 (99.8 %), branches 1,641 / 1,656 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
+| Coverage of `make test`'s top-level, array and ALU runs | lines 5,225 / 5,233 (99.8 %), branches 1,643 / 1,658 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress COVERAGE=0 REGRESS_JOBS=2` |
-| Proofs | 6 of 6 pass in 55 s | | `make formal` |
+| Proofs | 6 of 6 pass in 51 s | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores, clean clone, empty HOME, end to end with exit 0 | lint 14 s, elab 30 s, test 371 s, coverage 16 s, `NUM_PE` 2 cases 80 s, formal 55 s, equiv 93 s, mutants 278 s, 937 s in all | 30 min | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores, clean clone, empty HOME, end to end with exit 0 | lint 18 s, elab 37 s, test 365 s, coverage 16 s, `NUM_PE` 2 cases 90 s, formal 51 s, equiv 96 s, mutants 282 s, 955 s in all | 30 min | `bash .ci/run` |
 
 RSA-2048 CRT by phase, R² supplied, cycles from the descriptor fetch
 (`crt_target_2048` prints them):
@@ -368,4 +368,4 @@ before this release's changes), slack in ps as worst / total:
   `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
 - `make test-top TOP_SET=full` as a whole, the fault campaigns, `make gate`
   and `make pnr` have not been run on this commit.
-- `.ci/run` has not been timed on two cores. It took 937 s on eight.
+- `.ci/run` has not been timed on two cores. It took 955 s on eight.
