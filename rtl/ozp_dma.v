@@ -556,37 +556,6 @@ module ozp_dma (
     end
   endgenerate
 
-  // QUIET LIMIT
-  // A wait behind another transfer pauses a context's watchdog only while its
-  // side of the bus has had a handshake within the last wd_allow cycles. A
-  // legal burst ends within wd_allow cycles of its AR or AW, so only a
-  // transfer stuck in the DMA or on the bus reaches the limit.
-  reg  [31:0] rd_quiet_reg;
-  reg  [31:0] wr_quiet_reg;
-  wire        rd_live;
-  wire        wr_live;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_quiet_reg <= 32'd0;
-      wr_quiet_reg <= 32'd0;
-    end else begin
-      if ((m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready)) begin
-        rd_quiet_reg <= 32'd0;
-      end else if (rd_live) begin
-        rd_quiet_reg <= rd_quiet_reg + 32'd1;
-      end
-      if ((m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) || (m_axi_bvalid && m_axi_bready)) begin
-        wr_quiet_reg <= 32'd0;
-      end else if (wr_live) begin
-        wr_quiet_reg <= wr_quiet_reg + 32'd1;
-      end
-    end
-  end
-
-  assign rd_live = rd_quiet_reg < wd_allow;
-  assign wr_live = wr_quiet_reg < wd_allow;
-
   // CONTEXT STATUS
   // Loads are counted from acceptance to the cycle before ld_rsp, so the busy
   // bit falls in the cycle the response is given. A dropped request counts
@@ -601,6 +570,54 @@ module ozp_dma (
   // completion write in the DMA counts as another context's transfer.
   assign head_valid = !load_ready || load_valid;
   assign head_ctx   = load_ready ? load_ctx : ld_done_ctx;
+
+  // QUIET LIMIT
+  // A wait behind another transfer pauses a context's watchdog until its side
+  // of the bus has held a transfer for wd_allow cycles with no handshake and no
+  // new AR or AW. The count restarts at every new AR or AW, because a legal
+  // burst ends within wd_allow cycles of its AR or AW valid, and stays at zero
+  // while the side holds no transfer, so an idle spell is never counted.
+  reg  [31:0] rd_quiet_reg;
+  reg  [31:0] wr_quiet_reg;
+  reg         ar_wait_reg;  // AR held by the memory
+  reg         aw_wait_reg;  // AW held by the memory
+  wire        rd_pending;   // descriptor read or load in the DMA
+  wire        wr_pending;   // completion write or store in the DMA
+  wire        rd_step;      // new AR or any read handshake
+  wire        wr_step;      // new AW or any write handshake
+  wire        rd_live;
+  wire        wr_live;
+
+  assign rd_pending = desc_busy || head_valid;
+  assign wr_pending = cpl_busy || store_busy;
+  assign rd_step = (m_axi_arvalid && (m_axi_arready || !ar_wait_reg)) || (m_axi_rvalid && m_axi_rready);
+  assign wr_step = (m_axi_awvalid && (m_axi_awready || !aw_wait_reg)) || (m_axi_wvalid && m_axi_wready) ||
+      (m_axi_bvalid && m_axi_bready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_wait_reg  <= 1'b0;
+      aw_wait_reg  <= 1'b0;
+      rd_quiet_reg <= 32'd0;
+      wr_quiet_reg <= 32'd0;
+    end else begin
+      ar_wait_reg <= m_axi_arvalid && !m_axi_arready;
+      aw_wait_reg <= m_axi_awvalid && !m_axi_awready;
+      if (!rd_pending || rd_step) begin
+        rd_quiet_reg <= 32'd0;
+      end else if (rd_live) begin
+        rd_quiet_reg <= rd_quiet_reg + 32'd1;
+      end
+      if (!wr_pending || wr_step) begin
+        wr_quiet_reg <= 32'd0;
+      end else if (wr_live) begin
+        wr_quiet_reg <= wr_quiet_reg + 32'd1;
+      end
+    end
+  end
+
+  assign rd_live = rd_quiet_reg < wd_allow;
+  assign wr_live = wr_quiet_reg < wd_allow;
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_ctx
