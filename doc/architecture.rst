@@ -238,8 +238,10 @@ Operand load and result store (sequencer to DMA)
 * ``ld_other[c]`` is high while the DMA's oldest load belongs to another
   context or a descriptor read is in the DMA, and ``st_other[c]`` while its
   store in progress belongs to another context or a completion write is in the
-  DMA. Each falls once its side of the bus (AR and R, or AW, W and B) has gone
-  WD_ALLOW cycles without a handshake, and rises again with the next one.
+  DMA. Each falls once its side of the bus (AR and R, or AW, W and B) has held
+  a transfer for WD_ALLOW cycles with no new AR (or AW) and no handshake, and
+  rises again with the next one. Cycles in which the DMA holds no transfer on
+  that side are not counted.
 * ``dma_idle`` is high when no command is held and no AXI transaction is
   outstanding.
 * The staging buffer and its check bits are zeroed after every store.
@@ -1561,12 +1563,16 @@ Two limits keep a pause from hiding a fault:
   engine to other contexts between two steps of its own. That is more than the
   sequencer's channel and the DMA can hold ahead of it, so a request lost to an
   upset still runs into the bound. Answers to dropped requests do not count.
-* The pause ends once the side of the bus waited on has gone WD_ALLOW cycles
-  without a handshake. A burst that the memory serves legally ends within
-  WD_ALLOW cycles of its AR or AW, and the DMA's own steps between bursts take
-  far fewer cycles than the reset value of WD_ALLOW, so no legal wait reaches
-  the limit. A transfer stuck in the DMA or on the bus does, and its followers
-  then count into their bounds.
+* The pause ends once the side of the bus waited on has held a transfer for
+  WD_ALLOW cycles with no new AR or AW and no handshake. The count restarts
+  with every new AR or AW and every handshake of that side, and it is zero
+  while the side holds no descriptor read or load (read side) or no completion
+  write or store (write side), so an idle spell before a transfer is never
+  counted. A burst that the memory serves legally ends within WD_ALLOW cycles
+  of its AR or AW, and the DMA's own steps between bursts take far fewer cycles
+  than the reset value of WD_ALLOW, so no legal wait reaches the limit. A
+  transfer stuck in the DMA or on the bus does, and its followers then count
+  into their bounds.
 
 The proven bound therefore holds for the cycles in which the count runs.
 

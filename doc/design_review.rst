@@ -184,7 +184,7 @@ Found during the build
      - ``fault_port_drop_load``
    * - A load or store stuck in the DMA by an upset, with its owner stopped, pauses every context queued behind it for good, so no watchdog expires and FAULT stays clear.
      - high
-     - The pause ends once the side of the bus waited on has gone WD_ALLOW cycles without a handshake. A legal burst ends within WD_ALLOW of its AR or AW, so no legal wait is cut short.
+     - The pause ends once the side of the bus waited on has held a transfer for WD_ALLOW cycles with no new AR or AW and no handshake. A legal burst ends within WD_ALLOW of its AR or AW, so no legal wait is cut short.
      - ``wdog_dma_queue``, ``wdog_slow_arready``, ``wdog_slow_awready`` (legal waits still paused); ``fault_dma_stuck_load``, ``fault_dma_stuck_store`` (a stuck unpacker or store engine)
    * - A store that waits in the DMA behind other rings' completion writes counts the wait without an allowance. With more held completion AWs ahead of it than its loads' allowance covers, both attempts expire on a memory that finishes every burst within WD_ALLOW.
      - high

@@ -753,8 +753,9 @@ and the job still ends as aborted. Detections while the context is stopped
 release other than a staged double-bit error, are not counted and do not set
 FAULT. The watchdog does not count while the context is stopped, nor while a
 load or store of the job waits in the memory master behind another job's
-transfer, a descriptor read or a completion write, as long as that read or
-write side of the bus has had a handshake within the last WD_ALLOW cycles.
+transfer, a descriptor read or a completion write, until that read or write
+side of the memory master has held a transfer for WD_ALLOW cycles with no new
+AR or AW and no handshake.
 A valid job gets no watchdog detection from a memory that finishes every burst,
 from the cycle its AR or AW is valid to its last response, in fewer than
 WD_ALLOW cycles, whatever the backpressure within that time.

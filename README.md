@@ -326,10 +326,11 @@ before this release's changes), slack in ps as worst / total:
 - The watchdog's pause behind other transfers in the DMA is coarse: every
   context's loads pause while any descriptor read is in the DMA, and its
   stores while any completion write is, even one that runs beside its own
-  transfer. The pause ends after 15 answers to other contexts or WD_ALLOW
-  cycles without a handshake on that side of the bus. That a legal wait never
-  meets the second limit rests on WD_ALLOW covering one burst, and was reasoned
-  from the DMA's steps, not measured at small WD_ALLOW values.
+  transfer. The pause ends after 15 answers to other contexts, or once that
+  side of the bus has held a transfer for WD_ALLOW cycles with no new AR or AW
+  and no handshake. That a legal wait never meets the second limit rests on
+  WD_ALLOW covering one burst, and was reasoned from the DMA's steps, not
+  measured at small WD_ALLOW values.
 - A transfer stuck in the DMA by an upset, and any context queued behind it,
   stays in its drain after its watchdog detection, so the block needs a reset.
   CNT_WDOG and INT_STATUS.FAULT tell software. A flip of a dropped request's
