@@ -232,5 +232,6 @@
 
 `define OZP_ID_VALUE      32'h4f5a_5031
 `define OZP_WD_ALLOW_RST  32'd256
+`define OZP_QUIET_MIN     32'd1024  // least quiet limit of the watchdog pause
 
 `endif

@@ -573,10 +573,13 @@ module ozp_dma (
 
   // QUIET LIMIT
   // A wait behind another transfer pauses a context's watchdog until its side
-  // of the bus has held a transfer for wd_allow cycles with no handshake and no
+  // of the bus has held a transfer for the quiet limit with no handshake and no
   // new AR or AW. The count restarts at every new AR or AW, because a legal
   // burst ends within wd_allow cycles of its AR or AW valid, and stays at zero
-  // while the side holds no transfer, so an idle spell is never counted.
+  // while the side holds no transfer, so an idle spell is never counted. The
+  // limit is at least OZP_QUIET_MIN because staging a 64-word result before its
+  // first AW can outlast a small wd_allow.
+  reg  [31:0] quiet_limit_reg;
   reg  [31:0] rd_quiet_reg;
   reg  [31:0] wr_quiet_reg;
   reg         ar_wait_reg;  // AR held by the memory
@@ -596,11 +599,13 @@ module ozp_dma (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_wait_reg  <= 1'b0;
-      aw_wait_reg  <= 1'b0;
-      rd_quiet_reg <= 32'd0;
-      wr_quiet_reg <= 32'd0;
+      quiet_limit_reg <= `OZP_QUIET_MIN;
+      ar_wait_reg     <= 1'b0;
+      aw_wait_reg     <= 1'b0;
+      rd_quiet_reg    <= 32'd0;
+      wr_quiet_reg    <= 32'd0;
     end else begin
+      quiet_limit_reg <= (wd_allow > `OZP_QUIET_MIN) ? wd_allow : `OZP_QUIET_MIN;
       ar_wait_reg <= m_axi_arvalid && !m_axi_arready;
       aw_wait_reg <= m_axi_awvalid && !m_axi_awready;
       if (!rd_pending || rd_step) begin
@@ -616,8 +621,8 @@ module ozp_dma (
     end
   end
 
-  assign rd_live = rd_quiet_reg < wd_allow;
-  assign wr_live = wr_quiet_reg < wd_allow;
+  assign rd_live = rd_quiet_reg < quiet_limit_reg;
+  assign wr_live = wr_quiet_reg < quiet_limit_reg;
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_ctx
