@@ -239,9 +239,10 @@ Operand load and result store (sequencer to DMA)
   context or a descriptor read is in the DMA, and ``st_other[c]`` while its
   store in progress belongs to another context or a completion write is in the
   DMA. Each falls once its side of the bus (AR and R, or AW, W and B) has held
-  a transfer for WD_ALLOW cycles with no new AR (or AW) and no handshake, and
+  a transfer for the quiet limit with no new AR (or AW) and no handshake, and
   rises again with the next one. Cycles in which the DMA holds no transfer on
-  that side are not counted.
+  that side are not counted. The quiet limit is WD_ALLOW or 1,024 cycles,
+  whichever is more.
 * ``dma_idle`` is high when no command is held and no AXI transaction is
   outstanding.
 * The staging buffer and its check bits are zeroed after every store.
@@ -611,7 +612,8 @@ On a detection, abort or ring reset the fault manager raises ``fm_stop``. The
 sequencer issues nothing more for that context, flushes its slot, and raises
 ``seq_drained`` once its ALU operation has answered, its slot is free and
 ``ctx_busy`` is low. Its requests still waiting at the DMA's ports are answered
-at once, so the drain never waits behind another context's transfer. After a
+at once, so the drain waits only for the transfers of its own that the DMA has
+taken, and for the loads taken ahead of them. After a
 fault detection in the job's first attempt the fault manager then pulses
 ``fm_retry``. The sequencer restarts the job with a
 new ``wd_start``, from the operands already in the store if the load had
@@ -1564,15 +1566,22 @@ Two limits keep a pause from hiding a fault:
   sequencer's channel and the DMA can hold ahead of it, so a request lost to an
   upset still runs into the bound. Answers to dropped requests do not count.
 * The pause ends once the side of the bus waited on has held a transfer for
-  WD_ALLOW cycles with no new AR or AW and no handshake. The count restarts
-  with every new AR or AW and every handshake of that side, and it is zero
-  while the side holds no descriptor read or load (read side) or no completion
-  write or store (write side), so an idle spell before a transfer is never
-  counted. A burst that the memory serves legally ends within WD_ALLOW cycles
-  of its AR or AW, and the DMA's own steps between bursts take far fewer cycles
-  than the reset value of WD_ALLOW, so no legal wait reaches the limit. A
-  transfer stuck in the DMA or on the bus does, and its followers then count
-  into their bounds.
+  the quiet limit (WD_ALLOW or 1,024 cycles, whichever is more) with no new AR
+  or AW and no handshake. The count restarts with every new AR or AW and every
+  handshake of that side, and it is zero while the side holds no descriptor
+  read or load (read side) or no completion write or store (write side), so an
+  idle spell before a transfer is never counted. A burst that the memory serves
+  legally ends within WD_ALLOW cycles of its AR or AW. The DMA's longest step
+  of its own is staging a 64-word result before its first AW: 64 reads, each
+  behind at most one unpacker write and five bank grants to other ports, about
+  770 cycles. So no legal wait reaches the limit. A transfer stuck in the DMA
+  or on the bus does, and its followers then count into their bounds.
+
+Descriptor reads and completion writes are not answers to other contexts, and
+each of them restarts the quiet count. A request lost to an upset while they
+follow each other, each held by the memory close to WD_ALLOW, is therefore
+counted only in the few cycles between them, and its detection can come many
+bounds late.
 
 The proven bound therefore holds for the cycles in which the count runs.
 

@@ -751,14 +751,19 @@ arrives in the same cycle as an abort or ring reset is counted and sets FAULT,
 and the job still ends as aborted. Detections while the context is stopped
 (after an earlier detection, an abort or a ring reset), and detections after
 release other than a staged double-bit error, are not counted and do not set
-FAULT. The watchdog does not count while the context is stopped, nor while a
-load or store of the job waits in the memory master behind another job's
-transfer, a descriptor read or a completion write, until that read or write
-side of the memory master has held a transfer for WD_ALLOW cycles with no new
-AR or AW and no handshake.
-A valid job gets no watchdog detection from a memory that finishes every burst,
-from the cycle its AR or AW is valid to its last response, in fewer than
-WD_ALLOW cycles, whatever the backpressure within that time.
+FAULT. The watchdog does not count while the context is stopped. It also
+pauses while a load of the job waits in the memory master and another job's
+load is ahead of it or a descriptor read is in the memory master, and while a
+store of the job waits and another job's store is in progress or a completion
+write is in the memory master. The pause ends once that read or write side of
+the memory master has held a transfer for WD_ALLOW or 1,024 cycles, whichever
+is more, with no new AR or AW and no handshake, and it resumes with the next
+one. A valid job gets no watchdog detection from a memory that finishes every
+burst, from the cycle its AR or AW is valid to its last response, in fewer than
+WD_ALLOW cycles, whatever the backpressure within that time. A write to
+WD_ALLOW applies from the next cycle, to the bursts offered after it and to the
+pause, so while jobs run with WD_ALLOW being changed, the memory must meet the
+smallest value in force.
 CNT_ECC_UNC is the exception to all of this, since it counts every
 store read and staged word with a double-bit error and every store access to a
 context while it is scrubbed.

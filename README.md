@@ -327,13 +327,22 @@ before this release's changes), slack in ps as worst / total:
   context's loads pause while any descriptor read is in the DMA, and its
   stores while any completion write is, even one that runs beside its own
   transfer. The pause ends after 15 answers to other contexts, or once that
-  side of the bus has held a transfer for WD_ALLOW cycles with no new AR or AW
-  and no handshake. That a legal wait never meets the second limit rests on
-  WD_ALLOW covering one burst, and was reasoned from the DMA's steps, not
-  measured at small WD_ALLOW values.
-- A transfer stuck in the DMA by an upset, and any context queued behind it,
-  stays in its drain after its watchdog detection, so the block needs a reset.
-  CNT_WDOG and INT_STATUS.FAULT tell software. A flip of a dropped request's
+  side of the bus has held a transfer for WD_ALLOW or 1,024 cycles (whichever
+  is more) with no new AR or AW and no handshake. That a legal wait never meets
+  the second limit rests on WD_ALLOW covering one burst and on the DMA's
+  longest step of its own, and was reasoned, not measured at small WD_ALLOW
+  values.
+- Descriptor reads and completion writes are not counted by the first limit,
+  and each restarts the second. A request lost to an upset while completion
+  writes (or descriptor reads) follow each other, each held by the memory
+  close to WD_ALLOW, is counted only between them, so its detection can come
+  many bounds late while its ring waits.
+- A transfer stuck in the DMA by an upset keeps its owner in its drain after
+  its watchdog detection, so that context is never freed and the block needs a
+  reset. Until then, every later job whose store or load queues behind the
+  stuck transfer expires twice and ends FAULT_WATCHDOG without its result
+  (reasoned from the design, not run). CNT_WDOG and INT_STATUS.FAULT tell
+  software. A flip of a dropped request's
   held context onto another stopped context leaves the real owner unanswered,
   and its drain waits in the same way.
 - No assertion checks that every request the DMA takes at its load or store
