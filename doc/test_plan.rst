@@ -103,6 +103,9 @@ runs before a release.
    * - Store behind a held completion write
      - every AW held 22,000 cycles at WD_ALLOW 30,000, ring 0 completing descriptors with a bad opcode while ring 1 runs an eight-word MODMUL, ring 1 OK without RETRIED, every ring 0 record BAD_OPCODE, no watchdog count, and the case fails unless ring 1's result AW was presented just after a held ring 0 record AW
      - ``wdog_behind_completion``
+   * - Store behind a record after an idle write side
+     - WD_ALLOW 20,000, a one-word MODMUL on ring 0 with every operand AR held 19,700 cycles, a 2,048-bit MODEXP on ring 1 with every completion AW held as long, and ring 1 aborted 3,888 cycles before ring 0's last operand AR handshake, so that ring 1's ABORTED record AW is the first write of the case and is held ahead of ring 0's result store. Ring 0 OK without RETRIED, ring 1 ABORTED, no watchdog or retry count, FAULT clear, and the case fails unless ring 0's result AW followed the held record at once with its operands loaded for at least half the hold
+     - ``wdog_idle_held_record``
    * - Random traffic
      - random job mixes with backpressure on every channel, MODEXP and MODMUL (``random_*``) and every opcode with FOLD now and then, 2,000 jobs in the regression (``random_all_*``)
      - ``random_*``

@@ -275,4 +275,37 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     aw_ready_ = aw_ready_ && idle_now && take_write;
     if (ar_ready_ || aw_ready_) write_turn_ = ar_ready_;
   }
+
+  // ADDRESS HOLDS
+  if (!address_holds_.empty()) {
+    bool ar_gated = false, aw_gated = false, ar_held = false, aw_held = false;
+    for (AddressHold& hold : address_holds_) {
+      const bool waiting = hold.write ? aw_waiting : ar_waiting;
+      const uint64_t addr = hold.write ? pins.awaddr : pins.araddr;
+      const unsigned wait = hold.write ? aw_wait_ : ar_wait_;
+      bool& gated = hold.write ? aw_gated : ar_gated;
+      bool& held = hold.write ? aw_held : ar_held;
+      gated = true;
+      if (!waiting || addr < hold.low || addr >= hold.high) continue;
+      if (wait == 1) {
+        hold.started++;
+        hold.last_start = cycle;
+      }
+      if (wait < hold.cycles) held = true;
+    }
+    if (ar_gated) ar_ready_ = ar_ready_ && ar_waiting && !ar_held;
+    if (aw_gated) aw_ready_ = aw_ready_ && aw_waiting && !aw_held;
+  }
+
+  // WRITE RESPONSE FROM THE LAST W
+  // The response is timed from the burst's last W beat, so its due cycle is
+  // parked at the largest value until then. This drops any hold_b_valid.
+  if (response_after_last_w >= 0) {
+    const uint64_t awaiting = ~0ull;
+    if (pins.awvalid && pins.awready) writes_.back().first_cycle = awaiting;
+    for (WriteBurst& burst : writes_) {
+      if (burst.first_cycle == awaiting && burst.beats_received == burst.beats)
+        burst.first_cycle = cycle + unsigned(response_after_last_w);
+    }
+  }
 }

@@ -115,6 +115,23 @@ class AxiMem {
   const WriteHold& aw_hold() const { return aw_hold_; }
   const WriteHold& b_hold() const { return b_hold_; }
 
+  // READY low for `cycles` from the first VALID cycle of every AR (or AW) to
+  // [low, high). While a channel has one, READY rises only for an address
+  // already waiting, so every address of that channel waits at least a cycle.
+  struct AddressHold {
+    bool write = false;
+    uint64_t low = 0, high = 0;
+    uint64_t cycles = 0;
+    unsigned started = 0;     // addresses held so far
+    uint64_t last_start = 0;  // first VALID cycle of the latest
+  };
+  size_t hold_address(bool write, uint64_t low, uint64_t high, uint64_t cycles) {
+    address_holds_.push_back({write, low, high, cycles});
+    return address_holds_.size() - 1;
+  }
+  const AddressHold& address_hold(size_t index) const { return address_holds_[index]; }
+  int response_after_last_w = -1;  // last W handshake to BVALID in place of write_latency, -1 for off
+
   // CYCLE INTERFACE
   void reset();
   void drive(AxiPins& pins);
@@ -181,4 +198,5 @@ class AxiMem {
   Held held_ar_, held_aw_, held_w_;
   unsigned ar_wait_ = 0, aw_wait_ = 0;
   unsigned stall_[5] = {0, 0, 0, 0, 0};  // AR, AW, W, R, B
+  std::vector<AddressHold> address_holds_;
 };

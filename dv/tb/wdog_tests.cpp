@@ -55,6 +55,7 @@ struct JobSpec {
   unsigned window = 1;
   unsigned x_bits = 0;  // MODEXP
   bool r2n = true;
+  int align = 3;  // operand byte offset in its beat
 };
 
 struct PlacedJob {
@@ -79,17 +80,17 @@ PlacedJob place_job(Bench& bench, Placer& placer, const JobSpec& spec) {
   d.set(D_WINDOW, 1, spec.window);
   d.set(D_TAG, 4, rng() & 0xffffffff);
   d.set(D_NWORDS, 2, spec.s);
-  d.set(D_PTR_N, 8, placer.place(n.to_be(length), 3));
-  d.set(D_PTR_A, 8, placer.place(a.to_be(length), 3));
+  d.set(D_PTR_N, 8, placer.place(n.to_be(length), spec.align));
+  d.set(D_PTR_A, 8, placer.place(a.to_be(length), spec.align));
   if (spec.opcode == OP_MODMUL) {
-    d.set(D_PTR_B, 8, placer.place(b.to_be(length), 3));
+    d.set(D_PTR_B, 8, placer.place(b.to_be(length), spec.align));
     job.reference = ref::mod_mul(a, b, n);
   } else {
     d.set(D_XBITS, 2, spec.x_bits);
-    d.set(D_PTR_X, 8, placer.place(x.to_be((spec.x_bits + 7) / 8), 3));
+    d.set(D_PTR_X, 8, placer.place(x.to_be((spec.x_bits + 7) / 8), spec.align));
     job.reference = ref::mod_exp(a, x, n);
   }
-  if (spec.r2n) d.set(D_PTR_R2N, 8, placer.place(r_squared(n, spec.s).to_be(length), 3));
+  if (spec.r2n) d.set(D_PTR_R2N, 8, placer.place(r_squared(n, spec.s).to_be(length), spec.align));
   d.set(D_PTR_RESULT, 8, placer.reserve(length, 5));
   return job;
 }
@@ -451,6 +452,122 @@ unsigned test_drain_held_write(const Case& c) {
   return finish(bench, ran);
 }
 
+// AN IDLE WRITE SIDE AND A HELD RECORD
+
+// Job B (ring 1) is a long MODEXP and job A (ring 0) a one-word MODMUL whose
+// operand ARs each wait hold= cycles for ARREADY, as does every AW to ring 1's
+// completion ring. Ring 1 is aborted lead= cycles before A's last operand AR
+// is accepted, so that B's ABORTED record AW is held just ahead of A's result
+// store. No write has been made before that AW, and A's wait behind it must
+// not count toward A's watchdog.
+unsigned test_idle_held_record(const Case& c) {
+  Bench bench(options(c));
+  const uint32_t allow = uint32_t(c.get("allow", 20000));
+  const uint64_t hold = uint64_t(c.get("hold", 19700)), lead = uint64_t(c.get("lead", 3888));
+  const uint64_t start_a = uint64_t(c.get("start", 3000));
+  start(bench, 2, allow);
+  AxiMem& mem = bench.mem();
+  mem.latency = unsigned(c.get("read", 100));
+  mem.response_after_last_w = int(c.get("write", 100));
+  const RingSetup ring_1 = tb::ring_at(1);
+  const uint64_t records_end = ring_1.cq_base + (16ull << ring_1.cq_log2);
+  mem.hold_address(true, ring_1.cq_base, records_end, hold);
+  if (!bench.run_until([&] { return (bench.reg_read(R_STATUS) & 2) != 0; }, 20000)) bench.fail("INIT_DONE never set");
+  bench.enable(true);
+  Placer placer(bench, true, kOperandBase);
+
+  // job B at cycle 0
+  const uint64_t origin = bench.cycle();
+  JobSpec modexp;
+  modexp.opcode = OP_MODEXP;
+  modexp.s = 32;
+  modexp.window = 4;
+  modexp.x_bits = 2048;
+  Submitted job_b = submit(bench, placer, 1, modexp, "job B");
+  bench.run_until([] { return false; }, origin + start_a - bench.cycle());
+
+  // job A with every operand AR held
+  JobSpec modmul;
+  modmul.align = 0;
+  Submitted job_a = submit(bench, placer, 0, modmul, "job A");
+  const Descriptor& desc = bench.jobs()[job_a.id].desc;
+  const std::vector<unsigned> pointers = {D_PTR_N, D_PTR_A, D_PTR_B, D_PTR_R2N};
+  uint64_t low = ~0ull, high = 0;
+  for (unsigned pointer : pointers) {
+    low = std::min<uint64_t>(low, desc.ptr(pointer) & ~15ull);
+    high = std::max<uint64_t>(high, desc.ptr(pointer) + 8);
+  }
+  const size_t loads = mem.hold_address(false, low, high, hold);
+  bench.run_until([&] { return bench.backlog_empty() && !bench.host_busy(); }, 1000);
+  const uint64_t doorbell = bench.cycle();
+  printf("    job B submitted at cycle %llu, job A's doorbell done at cycle %llu\n", (unsigned long long)origin,
+         (unsigned long long)doorbell);
+
+  // aim from the last operand AR of the first attempt
+  if (!bench.run_until([&] { return mem.address_hold(loads).started >= pointers.size(); }, kJobLimit)) {
+    bench.fail("job A's operand ARs never all began");
+    return finish(bench, false);
+  }
+  const uint64_t last_ar = mem.address_hold(loads).last_start;
+  if (last_ar + hold < lead + bench.cycle()) bench.fail("lead= reaches back before job A's last operand AR");
+  else bench.run_until([] { return false; }, last_ar + hold - lead - bench.cycle());
+  const Job& seen_b = bench.jobs()[job_b.id];
+  if (seen_b.completed || seen_b.result_started) bench.fail("job B ended before the abort");
+  bench.abort_ring(1);
+  printf("    last operand AR of job A valid at doorbell + %llu, CMD.ABORT to ring 1 at doorbell + %llu\n",
+         (unsigned long long)(last_ar - doorbell), (unsigned long long)(bench.cycle() - doorbell));
+  const bool ran = run_all(bench);
+
+  // job B
+  if (!seen_b.completed) bench.fail("job B has no completion after CMD.ABORT");
+  else if (seen_b.record.status != ST_ABORTED)
+    bench.fail(std::string("job B ended ") + status_name(seen_b.record.status) + ", expected ABORTED");
+  else printf("    %s: ABORTED, flags %u\n", seen_b.label.c_str(), seen_b.record.flags);
+
+  // job A
+  check_ok(bench, job_a);
+  check_no_fault(bench, "after both jobs");
+
+  // B's record was the first write, held in full ahead of A's result AW
+  const uint64_t result = desc.ptr(D_PTR_RESULT) & ~15ull;
+  const AddressRecord* record = nullptr;
+  const AddressRecord* store = nullptr;
+  bool earlier_write = false;
+  uint64_t loaded = 0;
+  unsigned operand_reads = 0, short_reads = 0;
+  for (const AddressRecord& entry : bench.address_log()) {
+    if (!entry.write && entry.addr >= low && entry.addr < high) {
+      if (operand_reads++ < pointers.size()) loaded = entry.accept_cycle + mem.latency;
+      short_reads += entry.accept_cycle - entry.valid_cycle != hold;
+    }
+    if (!entry.write) continue;
+    if (!record && entry.addr >= ring_1.cq_base && entry.addr < records_end) record = &entry;
+    else if (!store && entry.addr >= result && entry.addr < result + 8ull * desc.n_words()) store = &entry;
+    if (!record && !store) earlier_write = true;
+  }
+  if (!record) {
+    bench.fail("job B's record AW never came");
+    return finish(bench, ran);
+  }
+  const auto after = [&](uint64_t cycle) { return std::to_string(int64_t(cycle - doorbell)); };
+  printf("    job B record AW valid at doorbell + %s, accepted at + %s, job A operands in at + %s\n",
+         after(record->valid_cycle).c_str(), after(record->accept_cycle).c_str(), after(loaded).c_str());
+  if (short_reads) bench.fail(std::to_string(short_reads) + " of job A's operand ARs not held for the full hold");
+  if (earlier_write) bench.fail("a write came before job B's record AW");
+  if (record->valid_cycle < origin + allow) bench.fail("job B's record AW came within WD_ALLOW cycles of cycle 0");
+  if (record->accept_cycle - record->valid_cycle != hold) bench.fail("job B's record AW was not held in full");
+  if (!store) {
+    bench.fail("job A presented no result AW, so no wait behind job B's record was seen");
+  } else {
+    const uint64_t waited = record->accept_cycle > loaded ? record->accept_cycle - loaded : 0;
+    printf("    job A result AW valid at doorbell + %s, %lld cycles after its operands\n", after(store->valid_cycle).c_str(),
+           (long long)(store->valid_cycle - loaded));
+    if (record->valid_cycle >= loaded || store->valid_cycle > record->accept_cycle + kQueuedAw || 2 * waited < hold)
+      bench.fail("job A's result AW did not wait behind B's held record for most of the hold, so the aim was missed");
+  }
+  return finish(bench, ran);
+}
+
 }  // namespace
 
 void register_wdog_tests() {
@@ -461,4 +578,5 @@ void register_wdog_tests() {
   test_registry()["drain_held_write"] = test_drain_held_write;
   test_registry()["wdog_slow_address"] = test_slow_address;
   test_registry()["wdog_behind_completion"] = test_behind_completion;
+  test_registry()["wdog_idle_held_record"] = test_idle_held_record;
 }
