@@ -82,6 +82,31 @@ bind ozp_mont_array ozp_array_chk u_array_chk (
 
 bind ozp_mont_check ozp_mont_check_sva u_mont_check_sva (.*);
 
+// DMA WATCHDOG PAUSE
+bind ozp_dma ozp_dma_pause_chk u_dma_pause_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .wd_allow     (wd_allow),
+    .ld_other     (ld_other),
+    .st_other     (st_other),
+    .desc_busy    (desc_busy),
+    .oldest_valid (head_valid),
+    .oldest_ctx   (head_ctx),
+    .cpl_busy     (cpl_busy),
+    .store_busy   (store_busy),
+    .store_ctx    (store_ctx)
+);
+
 // FAULT INJECTION
 // Its points name elements 0 to 7, so the NUM_PE 2 test build leaves it out.
 `ifndef OZP_TB_NO_FAULT_INJECT

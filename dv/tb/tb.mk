@@ -30,7 +30,7 @@ TB_HDRS       := $(wildcard $(TB_DIR)/*.h)
 TB_SVA_NAMES  := ozp_axi_master_chk.sv ozp_axil_slave_chk.sv ozp_store_port_chk.sv ozp_array_chk.sv \
                  ozp_opstore_chk.sv ozp_opstore_bank_chk.sv ozp_aux_alu_sva.sv ozp_fault_mgr_sva.sv \
                  ozp_exp_seq_sva.sv ozp_exp_ctx_sva.sv ozp_dma_stage_chk.sv ozp_ram_2p_chk.sv \
-                 ozp_mont_check_sva.sv ozp_ring_live_chk.sv \
+                 ozp_mont_check_sva.sv ozp_ring_live_chk.sv ozp_dma_pause_chk.sv \
                  ozp_fault_inject.sv ozp_pka_binds.sv ozp_opstore_binds.sv
 ifneq ($(TB_NUM_PE),8)
 TB_SVA_NAMES  := $(filter-out ozp_fault_inject.sv,$(TB_SVA_NAMES))
