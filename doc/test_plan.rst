@@ -1421,7 +1421,8 @@ The bound checker of the DMA (``dv/sva/ozp_dma_pause_chk.sv``) keeps its own
 quiet count for each side of the bus. A cycle adds one when the side holds a
 descriptor read or load (a completion write or store) and shows neither a new
 AR (AW) nor a handshake on its channels. A cycle in which the side holds no
-transfer sets the count to zero, and so does a new AR (AW) or a handshake.
+transfer sets the count to zero, and so does a new AR (AW) or a handshake. The
+limit is WD_ALLOW or 1,024, whichever is more.
 
 .. list-table::
    :header-rows: 1
@@ -1429,18 +1430,25 @@ transfer sets the count to zero, and so does a new AR (AW) or a handshake.
    * - Assertion
      - Checks
    * - ``a_pause_limit_ld``, ``a_pause_limit_st``
-     - ``ld_other`` (``st_other``) is low for every context while the count of its side is above WD_ALLOW
+     - ``ld_other`` (``st_other``) is low for every context while the count of its side is above the limit
    * - ``a_pause_kept_ld``, ``a_pause_kept_st``
-     - ``ld_other[c]`` (``st_other[c]``) is high while the count of its side is below WD_ALLOW and a descriptor read (completion write) is in the DMA or the oldest load (the store in progress) belongs to another context
+     - ``ld_other[c]`` (``st_other[c]``) is high while the count of its side is below the limit and a descriptor read (completion write) is in the DMA or the oldest load (the store in progress) belongs to another context
 
-On a copy of ``ozp_dma`` whose quiet limit never ends the pause,
-``a_pause_limit_ld`` fires in ``fault_dma_stuck_load`` and ``a_pause_limit_st``
-in ``fault_dma_stuck_store``, each once its side has counted 2,001 quiet cycles
-at WD_ALLOW 2,000. With the earlier count, which ran through idle cycles
-and restarted only at a handshake, ``a_pause_kept_ld`` fires in
-``wdog_behind_completion`` when a descriptor read follows more than 30,000 idle
-read cycles, although the case's own checks pass, and ``a_pause_kept_st`` fires
-in ``fault_dma_stuck_store`` as the stuck store starts.
+Each assertion was seen to fire on a deliberate test bug, applied to a scratch
+copy of ``ozp_dma`` and never to the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Case
+     - Fires
+   * - The count never ends the pause (``rd_live`` and ``wr_live`` tied high)
+     - ``fault_dma_stuck_load``, ``fault_dma_stuck_store``
+     - ``a_pause_limit_ld`` and ``a_pause_limit_st`` once the side has counted 2,001 quiet cycles at WD_ALLOW 2,000
+   * - The count runs through idle cycles and restarts only at a handshake
+     - ``wdog_behind_completion``, ``fault_dma_stuck_store``
+     - ``a_pause_kept_ld`` when a descriptor read follows more than 30,000 idle read cycles (the case's own checks pass), ``a_pause_kept_st`` as the stuck store starts
 
 Coverage
 ========

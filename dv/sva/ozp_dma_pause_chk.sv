@@ -54,6 +54,15 @@ module ozp_dma_pause_chk (
   wire read_held = desc_busy || oldest_valid;
   wire write_held = cpl_busy || store_busy;
 
+  // QUIET LIMIT
+  // WD_ALLOW or OZP_QUIET_MIN, whichever is more, from the cycle after a write
+  logic [31:0] limit_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) limit_reg <= `OZP_QUIET_MIN;
+    else limit_reg <= (wd_allow > `OZP_QUIET_MIN) ? wd_allow : `OZP_QUIET_MIN;
+  end
+
   // QUIET CYCLES
   // Cycles since the side last moved, counting only a run of cycles in which
   // it held a transfer. The value in a cycle covers the cycles before it, so a
@@ -74,12 +83,12 @@ module ozp_dma_pause_chk (
     end
   end
 
-  // A count of exactly wd_allow is left free, so either value of the pause
+  // A count of exactly the limit is left free, so either value of the pause
   // passes in that one cycle.
-  wire read_over = read_quiet_reg > wd_allow;
-  wire write_over = write_quiet_reg > wd_allow;
-  wire read_live = read_quiet_reg < wd_allow;
-  wire write_live = write_quiet_reg < wd_allow;
+  wire read_over = read_quiet_reg > limit_reg;
+  wire write_over = write_quiet_reg > limit_reg;
+  wire read_live = read_quiet_reg < limit_reg;
+  wire write_live = write_quiet_reg < limit_reg;
 
   // PAUSE PER CONTEXT
   genvar c;
@@ -91,20 +100,20 @@ module ozp_dma_pause_chk (
     assert property (read_over |-> !ld_other[c])
     else
       $error(
-          "ld_other[%0d] high after %0d quiet read cycles, WD_ALLOW %0d",
+          "ld_other[%0d] high after %0d quiet read cycles, limit %0d",
           c,
           read_quiet_reg,
-          wd_allow
+          limit_reg
       );
 
     a_pause_limit_st :
     assert property (write_over |-> !st_other[c])
     else
       $error(
-          "st_other[%0d] high after %0d quiet write cycles, WD_ALLOW %0d",
+          "st_other[%0d] high after %0d quiet write cycles, limit %0d",
           c,
           write_quiet_reg,
-          wd_allow
+          limit_reg
       );
 
     a_pause_kept_ld :
