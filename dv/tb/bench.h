@@ -315,4 +315,20 @@ uint64_t job_cycles(const Descriptor& d);
 // the NUM_PE 8 build has that module, and elsewhere this returns false.
 bool context_dirty_words(Bench& bench, std::array<unsigned, 4>* dirty);
 
+// Callbacks of the injection module for tests outside fault_tests.cpp. `arm`
+// names the point to poll in the coming cycle (or -1), `poll` gets its value
+// and sets the flip masks, and `event` gets every event the module reports.
+struct FaultHooks {
+  std::function<int()> arm;
+  std::function<void(int point, uint64_t value_low, uint64_t value_high, uint64_t& mask_low, uint64_t& mask_high)> poll;
+  std::function<void(int kind, int arg0, int arg1, int arg2)> event;
+};
+
+// Attaches the hooks until the scope ends. Only the NUM_PE 8 build calls them.
+class FaultHookScope {
+ public:
+  FaultHookScope(Bench& bench, const FaultHooks& hooks);
+  ~FaultHookScope();
+};
+
 }  // namespace tb

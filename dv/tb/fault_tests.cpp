@@ -2936,6 +2936,16 @@ bool context_dirty_words(Bench& bench, std::array<unsigned, 4>* dirty) {
   return true;
 }
 
+FaultHookScope::FaultHookScope(Bench& bench, const FaultHooks& hooks) {
+  hub = FaultHub();
+  hub.bench = &bench;
+  if (hooks.arm) hub.arm = [arm = hooks.arm](unsigned, unsigned) { return arm(); };
+  hub.poll = hooks.poll;
+  if (hooks.event) hub.on_event = [event = hooks.event](const Event& e) { event(e.kind, e.arg0, e.arg1, e.arg2); };
+}
+
+FaultHookScope::~FaultHookScope() { hub = FaultHub(); }
+
 }  // namespace tb
 
 void register_fault_tests() {
