@@ -11,6 +11,7 @@ void register_ring_fault_tests();
 void register_fm_fault_tests();
 void register_reset_tests();
 void register_wdog_tests();
+void register_wdog_retry_tests();
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -54,5 +55,6 @@ int main(int argc, char** argv) {
   register_fm_fault_tests();
   register_reset_tests();
   register_wdog_tests();
+  register_wdog_retry_tests();
   return run_cases(cases, only, stop_on_failure, known);
 }
