@@ -104,7 +104,7 @@ runs before a release.
      - every AW held 22,000 cycles at WD_ALLOW 30,000, ring 0 completing descriptors with a bad opcode while ring 1 runs an eight-word MODMUL, ring 1 OK without RETRIED, every ring 0 record BAD_OPCODE, no watchdog count, and the case fails unless ring 1's result AW was presented just after a held ring 0 record AW
      - ``wdog_behind_completion``
    * - Store behind a record after an idle write side
-     - WD_ALLOW 20,000, a one-word MODMUL on ring 0 with every operand AR held 19,700 cycles, a 2,048-bit MODEXP on ring 1 with every completion AW held as long, and ring 1 aborted 3,888 cycles before ring 0's last operand AR handshake, so that ring 1's ABORTED record AW is the first write of the case and is held ahead of ring 0's result store. Ring 0 OK without RETRIED, ring 1 ABORTED, no watchdog or retry count, FAULT clear, and the case fails unless ring 0's result AW followed the held record at once with its operands loaded for at least half the hold
+     - WD_ALLOW 20,000, a one-word MODMUL on ring 0 with every operand AR held 19,700 cycles, a 2,048-bit MODEXP on ring 1 with every completion AW held as long, and ring 1 aborted 3,888 cycles before ring 0's last operand AR handshake, so that ring 1's ABORTED record AW is the first write of the case and is held ahead of ring 0's result store. Ring 0 OK without RETRIED, ring 1 ABORTED, no watchdog or retry count, FAULT clear, and the case fails unless ring 0's result AW followed the held record at once with its operands loaded for at least half the hold. It is run on both array sizes
      - ``wdog_idle_held_record``
    * - Retry behind the first write after an idle spell
      - WD_ALLOW 20,000, every AW held 19,700 cycles, and the operand reads of a one-word MODEXP (w = 1, 16-bit X) on ring 0 answered 19,700 cycles after AR. Bit 8 of the source address of its first store request is flipped after every load has answered, so the release residue check fails. A 2,048-bit MODEXP on ring 1 is aborted as soon as the one-word job's context is seen to stop, and its record is the first write of the run, more than WD_ALLOW cycles after reset. The case fails unless that record rose before the retry's store request, the store waited behind it for at least 90 % of the hold, and no operand was read again. The 2,048-bit job is ABORTED, and the one-word job is OK with RETRIED and the model's and OpenSSL's result, CNT_RESIDUE 1, CNT_RETRY 1, no other count, and a watchdog count at its release no larger than the cycles from its stop to its store request plus 64
