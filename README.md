@@ -128,7 +128,8 @@ ccache when it is installed, so a mutant rebuild takes about a minute.
 
 The CI command is `bash .ci/run`, which installs the packages and runs
 `make lint`, `make elab`, `make test`, `make coverage`, the `registers`,
-`crt_abort_sweep` and one-cycle reset cases on the `NUM_PE` 2 build,
+`crt_abort_sweep`, one-cycle reset and `wdog_idle_held_record` cases on the
+`NUM_PE` 2 build,
 `make formal`, `make equiv` and the mutant runs, printing the wall time of
 each step. The mutant table is `dv/mutants/mutants.tsv`, with each row's catching case and
 time-out. Its lines were drawn with shuf by `scripts/mutant_draw.py`. A row
