@@ -109,6 +109,12 @@ runs before a release.
    * - Retry behind the first write after an idle spell
      - WD_ALLOW 20,000, every AW held 19,700 cycles, and the operand reads of a one-word MODEXP (w = 1, 16-bit X) on ring 0 answered 19,700 cycles after AR. Bit 8 of the source address of its first store request is flipped after every load has answered, so the release residue check fails. A 2,048-bit MODEXP on ring 1 is aborted as soon as the one-word job's context is seen to stop, and its record is the first write of the run, more than WD_ALLOW cycles after reset. The case fails unless that record rose before the retry's store request, the store waited behind it for at least 90 % of the hold, and no operand was read again. The 2,048-bit job is ABORTED, and the one-word job is OK with RETRIED and the model's and OpenSSL's result, CNT_RESIDUE 1, CNT_RETRY 1, no other count, and a watchdog count at its release no larger than the cycles from its stop to its store request plus 64
      - ``wdog_retry_idle_record``
+   * - Loads behind held descriptor reads
+     - a one-word MODMUL on ring 0 with every operand AR held 11,700 cycles at WD_ALLOW 12,000, and a one-word MODMUL on each of rings 1 to 3, all submitted before ENABLE, with each of their descriptor reads held 11,700 cycles, so that ring 0's second, third and fourth loads each wait behind one of them. Every job OK without RETRIED, no watchdog or retry count, FAULT clear. The case fails unless each held descriptor read is followed at once by a ring 0 load that was requested before 10% of the hold had gone by, which a reference run of ring 0 alone bounds
+     - ``wdog_read_behind_fetch``
+   * - Retry loads behind held descriptor reads
+     - the same jobs, except that ring 0's first N read answers only after the job's whole bound, so that the first attempt expires with a load outstanding and the retry loads every operand again. Rings 1 to 3 are submitted 300 cycles before that read's data is due, so that ring 1's held descriptor read is ahead of the retry's first load. Ring 0 OK with RETRIED, one watchdog and one retry count, the other rings OK without RETRIED, and the same check of each wait as above
+     - ``wdog_read_retry_behind_fetch``
    * - Random traffic
      - random job mixes with backpressure on every channel, MODEXP and MODMUL (``random_*``) and every opcode with FOLD now and then, 2,000 jobs in the regression (``random_all_*``)
      - ``random_*``

@@ -157,6 +157,11 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     reads_.push_back({first, pins.arlen + 1, cycle + latency + extra, 0, extra != 0});
     if (reads_.size() > max_reads_) max_reads_ = reads_.size();
     max_bursts_ = std::max<uint64_t>(max_bursts_, reads_.size() + writes_.size());
+    for (ReadHold& hold : ar_holds_) {
+      if (!hold.matches(pins.araddr)) continue;
+      hold.held++;
+      if (hold.bursts && hold.held == hold.bursts) hold.done = true;
+    }
     listener_->on_ar(pins.araddr, pins.arlen + 1, cycle);
   }
   ar_wait_ = pins.arvalid && !pins.arready ? ar_wait_ + 1 : 0;
@@ -265,6 +270,14 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     if (!aw_hold_.started) aw_ready_ = aw_ready_ && aw_waiting;
     else if (cycle + 1 < aw_hold_.start + aw_hold_.cycles) aw_ready_ = false;
     else aw_hold_.armed = false;
+  }
+
+  // While a read hold is armed, ARREADY rises only for an AR already waiting,
+  // so that a chosen AR always meets it low in its first VALID cycle.
+  for (const ReadHold& hold : ar_holds_) {
+    if (hold.done) continue;
+    ar_ready_ = ar_ready_ && ar_waiting;
+    if (hold.matches(pins.araddr) && ar_wait_ < hold.cycles) ar_ready_ = false;
   }
 
   // one burst at a time, AR and AW taking turns when both wait

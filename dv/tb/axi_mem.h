@@ -74,6 +74,17 @@ struct WriteHold {
   bool matches(uint64_t addr) const { return low == high || (addr >= low && addr < high); }
 };
 
+// ARREADY held low for a number of cycles from the first VALID cycle of an AR
+// whose address is in [low, high), for the next `bursts` such ARs (0 for every one)
+struct ReadHold {
+  uint64_t low = 0, high = 0;
+  uint64_t cycles = 0;
+  unsigned bursts = 0;
+  unsigned held = 0;  // ARs accepted after the hold
+  bool done = false;
+  bool matches(uint64_t addr) const { return !done && addr >= low && addr < high; }
+};
+
 class MemListener {
  public:
   virtual ~MemListener() = default;
@@ -114,6 +125,8 @@ class AxiMem {
   void hold_b_valid(uint64_t low, uint64_t high, uint64_t cycles) { b_hold_ = {low, high, cycles, true}; }
   const WriteHold& aw_hold() const { return aw_hold_; }
   const WriteHold& b_hold() const { return b_hold_; }
+  void add_ar_hold(const ReadHold& hold) { ar_holds_.push_back(hold); }
+  const std::vector<ReadHold>& ar_holds() const { return ar_holds_; }
 
   // READY low for `cycles` from the first VALID cycle of every AR (or AW) to
   // [low, high). While a channel has one, READY rises only for an address
@@ -186,6 +199,7 @@ class AxiMem {
   uint64_t max_reads_ = 0, max_bursts_ = 0;
   WriteHold aw_hold_, b_hold_;
   bool write_turn_ = false;  // one_burst: AW goes first when both wait
+  std::vector<ReadHold> ar_holds_;
 
   // slave outputs of the current cycle
   bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;

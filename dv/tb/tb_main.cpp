@@ -12,6 +12,7 @@ void register_fm_fault_tests();
 void register_reset_tests();
 void register_wdog_tests();
 void register_wdog_retry_tests();
+void register_wdog_read_tests();
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -56,5 +57,6 @@ int main(int argc, char** argv) {
   register_reset_tests();
   register_wdog_tests();
   register_wdog_retry_tests();
+  register_wdog_read_tests();
   return run_cases(cases, only, stop_on_failure, known);
 }
