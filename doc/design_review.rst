@@ -7,9 +7,10 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added five more cases.
 Each row gives the failing case, how bad it was, what changed, and the test or
 run that covers it. "Not yet written" means the covering test belongs to work
-that has not landed. The last table holds faults that were found while the
-design was built, by unit tests, fault injection or reading, rather than in a
-review of the plan.
+that has not landed. The table "Found during the build" holds faults that were
+found while the design was built, by unit tests, fault injection or reading,
+rather than in a review of the plan. Later reviews of changed parts of the
+architecture follow it.
 
 First review
 ============
@@ -202,6 +203,10 @@ Found during the build
      - medium
      - ``ctx_busy[c]`` covers a dropped request until its answer, and the architecture names the exception to the order.
      - ``drain_held_write_abort``, ``drain_held_write_reset``
+   * - A one-word MODMUL whose result store waits behind another ring's completion write, the first write after more than WD_ALLOW cycles without one and held 19,700 cycles at WD_ALLOW 20,000, counts the whole wait, because the quiet count had reached WD_ALLOW in the idle cycles. Both attempts expire and the result is lost. A retry's store behind such a write expires the same way.
+     - high
+     - The quiet count is zero while its side holds no transfer in the DMA, and it restarts at every new AR or AW as well as at every handshake.
+     - ``wdog_idle_held_record`` (both array sizes), ``wdog_retry_idle_record``; ``a_pause_kept_ld`` and ``a_pause_kept_st`` in every top-level case; ``wdog_read_behind_fetch`` and ``wdog_read_retry_behind_fetch`` keep the read side's pause behind held descriptor reads
 
 Review of detection and recovery
 ================================
@@ -424,3 +429,42 @@ cases flip one register once, on a MODEXP of two words on ring 0.
      - high
      - The scrub request is kept twice and reaches the store only when both copies are set. A disagreement while the context holds a job fails the attempt, whose retry finds its operands intact. A request lost to a flip is raised again.
      - ``fault_fm_scrub_flip``, ``fault_fm_scrub_run``
+
+Review of the watchdog pause
+============================
+
+The quiet limit of the DMA's watchdog pause was changed, and the change was
+reviewed from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WD_ALLOW 48 and a memory that answers every beat and B two cycles after the handshake, so every burst ends within 40 cycles. A store that waits behind another context's staging of a 64-word result counts the staging cycles past WD_ALLOW, about 21 for each store ahead, which no term of its bound covers.
+     - low
+     - The quiet limit is WD_ALLOW or 1,024 cycles, whichever is more. Staging a 64-word result takes about 770 cycles at most.
+     - ``a_pause_limit_*`` and ``a_pause_kept_*`` check the limit in every top-level case; the staging figure is reasoned, not measured
+   * - One upset loses a context's store request before the DMA takes it, while completion records of other rings follow each other, each held by a legal memory for 19,700 cycles at WD_ALLOW 20,000. Records are not answers to other contexts, and each restarts the quiet count, so the context counts only in the few cycles between records and its detection comes about 17,000 records late.
+     - medium
+     - None in this release. The architecture states the limit, and the README lists it as a known issue.
+     - reasoning only, no test
+   * - A store stuck in the DMA by an upset before its first AW keeps its owner in its drain, so the context is never freed. Every later job whose store queues behind it expires twice and ends FAULT_WATCHDOG without its result.
+     - high
+     - None in this release. The detection is made (CNT_WDOG, INT_STATUS.FAULT) and a block reset recovers, which the README lists as a known issue.
+     - ``fault_dma_stuck_load``, ``fault_dma_stuck_store`` (the detection only)
+   * - WD_ALLOW written from 20,000 to 256 while a record is held 19,700 cycles. A job behind the record had its pause ended at the new value, and the interface did not say which value applies.
+     - low
+     - The interface states that a write applies from the next cycle to the bursts offered after it and to the pause, so the memory must meet the smallest value in force.
+     - documentation
+   * - The plan said a stopped context's drain never waits behind another context's transfer, but a load the DMA has already taken waits for the loads taken ahead of it.
+     - low
+     - The architecture says the drain waits for the transfers of its own that the DMA has taken and for the loads ahead of them.
+     - documentation
+   * - The interface said a load pauses only "behind" another transfer, while the DMA also pauses a context whose own load is the oldest when a descriptor read is in the DMA beside it.
+     - low
+     - The interface states both conditions of the pause for loads and for stores.
+     - documentation

@@ -157,11 +157,6 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     reads_.push_back({first, pins.arlen + 1, cycle + latency + extra, 0, extra != 0});
     if (reads_.size() > max_reads_) max_reads_ = reads_.size();
     max_bursts_ = std::max<uint64_t>(max_bursts_, reads_.size() + writes_.size());
-    for (ReadHold& hold : ar_holds_) {
-      if (!hold.matches(pins.araddr)) continue;
-      hold.held++;
-      if (hold.bursts && hold.held == hold.bursts) hold.done = true;
-    }
     listener_->on_ar(pins.araddr, pins.arlen + 1, cycle);
   }
   ar_wait_ = pins.arvalid && !pins.arready ? ar_wait_ + 1 : 0;
@@ -272,14 +267,6 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     else aw_hold_.armed = false;
   }
 
-  // While a read hold is armed, ARREADY rises only for an AR already waiting,
-  // so that a chosen AR always meets it low in its first VALID cycle.
-  for (const ReadHold& hold : ar_holds_) {
-    if (hold.done) continue;
-    ar_ready_ = ar_ready_ && ar_waiting;
-    if (hold.matches(pins.araddr) && ar_wait_ < hold.cycles) ar_ready_ = false;
-  }
-
   // one burst at a time, AR and AW taking turns when both wait
   if (one_burst) {
     const bool idle_now = reads_.empty() && writes_.empty();
@@ -294,12 +281,16 @@ void AxiMem::edge(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     bool ar_gated = false, aw_gated = false, ar_held = false, aw_held = false;
     for (AddressHold& hold : address_holds_) {
       const bool waiting = hold.write ? aw_waiting : ar_waiting;
+      const bool taken = hold.write ? pins.awvalid && pins.awready : pins.arvalid && pins.arready;
       const uint64_t addr = hold.write ? pins.awaddr : pins.araddr;
       const unsigned wait = hold.write ? aw_wait_ : ar_wait_;
       bool& gated = hold.write ? aw_gated : ar_gated;
       bool& held = hold.write ? aw_held : ar_held;
+      const bool inside = addr >= hold.low && addr < hold.high;
+      if (taken && inside && hold.in_force()) hold.accepted++;
+      if (!hold.in_force()) continue;
       gated = true;
-      if (!waiting || addr < hold.low || addr >= hold.high) continue;
+      if (!waiting || !inside) continue;
       if (wait == 1) {
         hold.started++;
         hold.last_start = cycle;

@@ -74,17 +74,6 @@ struct WriteHold {
   bool matches(uint64_t addr) const { return low == high || (addr >= low && addr < high); }
 };
 
-// ARREADY held low for a number of cycles from the first VALID cycle of an AR
-// whose address is in [low, high), for the next `bursts` such ARs (0 for every one)
-struct ReadHold {
-  uint64_t low = 0, high = 0;
-  uint64_t cycles = 0;
-  unsigned bursts = 0;
-  unsigned held = 0;  // ARs accepted after the hold
-  bool done = false;
-  bool matches(uint64_t addr) const { return !done && addr >= low && addr < high; }
-};
-
 class MemListener {
  public:
   virtual ~MemListener() = default;
@@ -125,21 +114,22 @@ class AxiMem {
   void hold_b_valid(uint64_t low, uint64_t high, uint64_t cycles) { b_hold_ = {low, high, cycles, true}; }
   const WriteHold& aw_hold() const { return aw_hold_; }
   const WriteHold& b_hold() const { return b_hold_; }
-  void add_ar_hold(const ReadHold& hold) { ar_holds_.push_back(hold); }
-  const std::vector<ReadHold>& ar_holds() const { return ar_holds_; }
-
   // READY low for `cycles` from the first VALID cycle of every AR (or AW) to
-  // [low, high). While a channel has one, READY rises only for an address
-  // already waiting, so every address of that channel waits at least a cycle.
+  // [low, high), or of the next `bursts` of them. While a channel has a hold
+  // in force, READY rises only for an address already waiting, so every
+  // address of that channel waits at least a cycle.
   struct AddressHold {
     bool write = false;
     uint64_t low = 0, high = 0;
     uint64_t cycles = 0;
+    unsigned bursts = 0;      // 0 for every address
     unsigned started = 0;     // addresses held so far
+    unsigned accepted = 0;    // of those, handshakes done
     uint64_t last_start = 0;  // first VALID cycle of the latest
+    bool in_force() const { return bursts == 0 || accepted < bursts; }
   };
-  size_t hold_address(bool write, uint64_t low, uint64_t high, uint64_t cycles) {
-    address_holds_.push_back({write, low, high, cycles});
+  size_t hold_address(bool write, uint64_t low, uint64_t high, uint64_t cycles, unsigned bursts = 0) {
+    address_holds_.push_back({write, low, high, cycles, bursts});
     return address_holds_.size() - 1;
   }
   const AddressHold& address_hold(size_t index) const { return address_holds_[index]; }
@@ -199,7 +189,6 @@ class AxiMem {
   uint64_t max_reads_ = 0, max_bursts_ = 0;
   WriteHold aw_hold_, b_hold_;
   bool write_turn_ = false;  // one_burst: AW goes first when both wait
-  std::vector<ReadHold> ar_holds_;
 
   // slave outputs of the current cycle
   bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;

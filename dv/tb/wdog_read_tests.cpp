@@ -111,18 +111,20 @@ Run run_jobs(Bench& bench, const Case& c, bool with_fetch) {
   bench.reg_write(R_WD_ALLOW, allow);
   bench.mem().latency = unsigned(c.get("latency", 100));
   Placer waiting_placer(bench, true, kWaitingBase), fetched_placer(bench, true, kFetchedBase);
-  const ReadHold fetch_hold{tb::ring_at(1).sq_base, tb::ring_at(rings + 1).sq_base, fetch_cycles, rings};
-  const ReadHold load_hold{kWaitingBase, kWaitingEnd, hold, kLoads};
+  auto hold_fetches = [&] {
+    bench.mem().hold_address(false, tb::ring_at(1).sq_base, tb::ring_at(rings + 1).sq_base, fetch_cycles, rings);
+  };
+  auto hold_loads = [&] { bench.mem().hold_address(false, kWaitingBase, kWaitingEnd, hold, kLoads); };
   Run run;
   auto submit_fetched = [&] {
     if (!rings) return;
-    bench.mem().add_ar_hold(fetch_hold);
+    hold_fetches();
     for (unsigned ring = 1; ring <= rings; ring++)
       run.fetched.push_back(submit(bench, fetched_placer, ring, 1, "ring " + std::to_string(ring)));
   };
 
   if (!retry) {
-    bench.mem().add_ar_hold(load_hold);
+    hold_loads();
     run.waiting = submit(bench, waiting_placer, 0, 1, "ring 0");
     submit_fetched();
     bench.run_until([&] { return bench.backlog_empty() && !bench.host_busy(); }, 20000);
@@ -156,7 +158,7 @@ Run run_jobs(Bench& bench, const Case& c, bool with_fetch) {
     bench.fail("the first attempt's loads were not all accepted");
     return run;
   }
-  bench.mem().add_ar_hold(load_hold);
+  hold_loads();
   for (const AddressRecord& record : bench.address_log()) {
     if (waiting_load(record) && record.addr == (n & ~15ull)) run.delayed = record.accept_cycle;
   }
