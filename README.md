@@ -152,10 +152,10 @@ Proofs in `make formal`:
 
 ## Measured results
 
-Figures from this machine. The `.ci/run` rows are from 1908940, the last
-commit that changes RTL or tests, and the other rows from 1318837 unless a row
-says otherwise. Between the two, only comments and one DMA write request
-changed, whose timing differs only around a stopped context. Each figure names
+Figures from this machine. The `.ci/run` rows are from 175d8c5, and the other
+rows from 1318837 unless a row says otherwise. Between the two, the DMA's
+watchdog pause and quiet limit changed, which alters timing only while a
+transfer waits on the bus, and tests were added. Each figure names
 the make target that measured it. The memory model
 returns the first beat of a read burst 100 cycles after its AR handshake, or
 later behind the beats of an earlier burst, and the write response 100 cycles
@@ -173,15 +173,15 @@ after the AW handshake once the last W beat has arrived.
 | RSA-4096 CRT, e = 65537, w = 5, R² supplied / absent | 700,439 / 733,426 cycles | 700,000 | `make test-top TOP_SET=full` (`crt_target_4096`) |
 | Array busy, four rings full of RSA-2048 CRT jobs (hardware counter and the testbench's schedule count agree) | 95.7 % (12 jobs, 1,191,853 cycles) | 85 % | `make test-top TOP_SET=full TB_ONLY=crt_rings_2048_same` |
 | Timing equality (every opcode and FOLD, exponents 1, all ones and random, alone and beside a background job) | equal CYCLES | equal | `make test-top` (`timing_*`, `fault_timing_*`) |
-| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 202 passed, 0 failed, 3 listed known failures (`crt_target_2048`, `fault_load_split_addr`, `fault_row_count`) | | `make test-top` |
+| Top-level CI set and fault cases (`ci.list`, `fault.list`) | 206 passed, 0 failed, 3 listed known failures (`crt_target_2048`, `fault_load_split_addr`, `fault_row_count`) | | `make test-top` |
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 80 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
 | Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 8 of 8 result-changing flips caught | 99.9 % | `make test-faults` |
-| Coverage of `make test`'s top-level, array and ALU runs | lines 5,225 / 5,233 (99.8 %), branches 1,643 / 1,658 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
+| Coverage of `make test`'s top-level, array and ALU runs | lines 5,231 / 5,239 (99.8 %), branches 1,645 / 1,660 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress COVERAGE=0 REGRESS_JOBS=2` |
-| Proofs | 6 of 6 pass in 51 s | | `make formal` |
+| Proofs | 6 of 6 pass in 85 s | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores, clean clone, empty HOME, end to end with exit 0 | lint 18 s, elab 37 s, test 365 s, coverage 16 s, `NUM_PE` 2 cases 90 s, formal 51 s, equiv 96 s, mutants 282 s, 955 s in all | 30 min | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores shared with one unit synthesis, clean clone, empty HOME, end to end with exit 0 | lint 27 s, elab 52 s, test 680 s, coverage 29 s, `NUM_PE` 2 cases 150 s, formal 85 s, equiv 192 s, mutants 404 s, 1,619 s in all | 30 min | `bash .ci/run` |
 
 RSA-2048 CRT by phase, R² supplied, cycles from the descriptor fetch
 (`crt_target_2048` prints them):
@@ -235,7 +235,7 @@ this release:
 | `ozp_exp_seq`, on 1318837 | 82,722 | | +84.5 |
 | `ozp_fault_mgr`, on 1318837 | 4,799 | | +185.9 |
 | `ozp_regs` | 10,379 | | +450.2 |
-| `ozp_dma`, on 4287ce0 | 54,194 | | +88.5 |
+| `ozp_dma`, on 175d8c5 | 54,167 | | +93.3 |
 | `ozp_opstore` | 10,777 | 16 | +298.4 |
 | `ozp_ring_mgr` | 12,457 | | +311.4 |
 
@@ -379,4 +379,5 @@ before this release's changes), slack in ps as worst / total:
   `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
 - `make test-top TOP_SET=full` as a whole, the fault campaigns, `make gate`
   and `make pnr` have not been run on this commit.
-- `.ci/run` has not been timed on two cores. It took 955 s on eight.
+- `.ci/run` has not been timed on two cores. It took 1,619 s on eight, beside a
+  unit synthesis.
