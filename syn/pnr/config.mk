@@ -15,6 +15,12 @@ export VERILOG_TOP_PARAMS = NUM_PE 2
 export BLOCKS = ozp_mul64
 endif
 
+# The ring manager has about 3,900 ports, more than two tracks apart fit
+# around its core, so its pins may sit on every track.
+ifeq ($(UNIT),ozp_ring_mgr)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
