@@ -69,7 +69,7 @@ synth-unit:
 # after another, because a layout of 60,000 cells takes about 18 GB.
 FLOW_HOME   ?= /opt/orfs/flow
 PNR_UNITS   := ozp_fault_mgr ozp_regs ozp_opstore ozp_ring_mgr ozp_dma ozp_aux_alu ozp_exp_seq ozp_mont_array
-PNR_THREADS ?= 3
+PNR_THREADS ?= $(JOBS)
 PNR_WORK    := $(abspath $(BUILD))/pnr
 UNIT        ?= $(PNR_UNITS)
 pnr:
