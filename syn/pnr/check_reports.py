@@ -6,6 +6,8 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("max", "min")
+# OpenSTA reports a worst slack of about 1e30 where no path is constrained
+UNCONSTRAINED = 1e6
 
 
 def fail(unit, reason):
@@ -103,8 +105,11 @@ def main():
         reasons.append(f"{drc} router DRC violations")
     for corner in CORNERS:
         for check, name in zip(CHECKS, ("setup", "hold")):
-            if slack[corner, check][0] < 0:
+            worst = slack[corner, check][0]
+            if worst < 0:
                 reasons.append(f"negative {name} slack at {corner}")
+            elif not worst < UNCONSTRAINED:
+                reasons.append(f"no constrained {name} path at {corner}")
     if reasons:
         fail(unit, ", ".join(reasons))
     print(f"pnr {unit}: passed")
