@@ -19,6 +19,8 @@ endif
 # around its core, so its pins may sit on every track.
 ifeq ($(UNIT),ozp_ring_mgr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_DIR)/cts_repair.tcl
 endif
 
 # SYNTHESIS
