@@ -97,7 +97,9 @@ module ozp_fault_ctx (
   wire              late_hit;
   wire              orphan;
   wire [      32:0] bound_sum;
-  wire [      33:0] start_sum;
+  wire [      32:0] start_plain;
+  wire [      33:0] start_burst;
+  wire [      31:0] start_bound;
 
   // POOL
   // An allocation always makes the context busy, also one that meets a scrub
@@ -292,8 +294,14 @@ module ozp_fault_ctx (
   // Before wd_start the bound register holds the allowance of the attempt's
   // bursts so far, from the allocation or from the stop that leads to the
   // retry. wd_start adds it, with a burst of the same cycle, to the new bound.
-  assign bound_sum = {1'b0, bound_reg} + {1'b0, wd_allow};
-  assign start_sum = {2'b0, wd_bound} + {2'b0, bound_reg} + {2'b0, dma_burst ? wd_allow : 32'd0};
+  // Both start sums are formed and dma_burst only picks one, because it comes
+  // late in the cycle from the DMA's request arbitration.
+  assign bound_sum   = {1'b0, bound_reg} + {1'b0, wd_allow};
+  assign start_plain = {1'b0, wd_bound} + {1'b0, bound_reg};
+  assign start_burst = {2'b0, wd_bound} + {2'b0, bound_reg} + {2'b0, wd_allow};
+  assign start_bound = dma_burst ?
+      ((start_burst[33:32] != 2'd0) ? 32'hffff_ffff : start_burst[31:0]) :
+      (start_plain[32] ? 32'hffff_ffff : start_plain[31:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -303,7 +311,7 @@ module ozp_fault_ctx (
     end else begin
       if (wd_start && ((job_state == JOB_IDLE) || (job_state == JOB_RETRY))) begin
         count_reg <= 32'd0;
-        bound_reg <= (start_sum[33:32] != 2'd0) ? 32'hffff_ffff : start_sum[31:0];
+        bound_reg <= start_bound;
       end else begin
         if ((job_state == JOB_RUN) && wd_count_en && !expired_reg) begin
           count_reg <= count_reg + 32'd1;
