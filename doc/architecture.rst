@@ -1013,6 +1013,12 @@ is used twice per row two cycles apart).
   whose read takes three cycles, and the pick is timed so that the row enters
   as soon as element 0 is free.
 * Queued rows and the slots' first rows are picked in round robin.
+* A pick settles in one cycle, from the slots' row 0 requests through the
+  round robin and the occupancy test to the FIFO read, the B-stage read and
+  the entry registers. A slot therefore forms its request from its own state
+  and the ready of element 0's parameter queue, not from the arm test of a
+  chained row, and the occupancy test is formed for either kind of grant
+  before the grant selects one.
 * Rows wait only at the entry to element 0. Between elements a row never
   waits.
 * Each FIFO entry keeps its beat's slot, first and last flags and their

@@ -172,6 +172,7 @@ module ozp_mont_array #(
           .kill       (slot_kill[gs]),
           .prm_valid  (slot_prm_valid[gs]),
           .prm_ready  (slot_prm_ready[gs]),
+          .entry_ready(pe_prm_ready[gs]),
           .prm_pe     (slot_prm_pe[gs*PE_W+:PE_W]),
           .prm_data   (slot_prm_data[gs*PRM_W+:PRM_W]),
           .inj_req    (inj_req[gs]),

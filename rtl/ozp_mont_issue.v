@@ -61,6 +61,7 @@ module ozp_mont_issue #(
     // ROW PARAMETERS
     output wire             prm_valid,
     input  wire             prm_ready,
+    input  wire             entry_ready,  // element 0's queue has room
     output wire [ PE_W-1:0] prm_pe,
     output wire [PRM_W-1:0] prm_data,
 
@@ -328,9 +329,13 @@ module ozp_mont_issue #(
   assign prm_data = pf_valid ? pf_data : row_valid2_reg ? prm_word : tap_word;
 
   // Row 0 reaches element 0 two cycles after the start, so its parameters
-  // may still be on their way in the start cycle.
+  // may still be on their way in the start cycle. With inj_ok the previous
+  // result has begun, so row 0 cannot be armed and goes to element 0. Its
+  // push is then formed from element 0's ready alone, which keeps the
+  // request clear of the arm test and the element select.
   assign inj_req   = active && issuing_reg && !inj_started_reg && !chained_reg && inj_ok &&
-                     ((pushed_rows_reg != {LW{1'b0}}) || (prm_take && !row0_chain));
+                     ((pushed_rows_reg != {LW{1'b0}}) ||
+                      ((pf_valid || row_valid2_reg || tap_row) && entry_ready));
   assign inj_b     = (is_bsrc_reg == `OZP_BSRC_PREV) ? rb_rd_data :
                      (is_bsrc_reg == `OZP_BSRC_STAGE) ? b_rd_data : {63'd0, inj_one_reg};
   assign inj_n = mod_rd_data;

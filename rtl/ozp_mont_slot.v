@@ -41,6 +41,7 @@ module ozp_mont_slot #(
     // ROW PARAMETERS
     output wire             prm_valid,
     input  wire             prm_ready,
+    input  wire             entry_ready,  // element 0's queue has room
     output wire [ PE_W-1:0] prm_pe,
     output wire [PRM_W-1:0] prm_data,
 
@@ -208,6 +209,8 @@ module ozp_mont_slot #(
 
   // RESULTS
   reg     [         LW-1:0] res_idx_reg;
+  wire    [         LW-1:0] res_idx_next;
+  reg                       res_first_reg;  // res_idx_reg is zero
   wire                      res_take;
   wire                      res_first;
   wire                      res_last;
@@ -680,6 +683,7 @@ module ozp_mont_slot #(
       .inj_idx      (inj_idx),
       .prm_valid    (prm_valid),
       .prm_ready    (prm_ready),
+      .entry_ready  (entry_ready),
       .prm_pe       (prm_pe),
       .prm_data     (prm_data),
       .inj_req      (inj_req),
@@ -694,21 +698,26 @@ module ozp_mont_slot #(
   );
 
   // RESULTS
-  assign res_take  = active && res_valid;
-  assign res_first = (res_idx_reg == {LW{1'b0}});
-  assign res_last  = (res_idx_reg == len_last);
-  assign res_prod  = cnt_rdone_reg[1:0];
-  assign ev_take   = active && ev_valid;
+  // The word-0 flag is registered beside the index, because it starts the
+  // path through the row 0 request and the entry arbitration.
+  assign res_take     = active && res_valid;
+  assign res_first    = res_first_reg;
+  assign res_last     = (res_idx_reg == len_last);
+  assign res_idx_next = res_last ? {LW{1'b0}} : res_idx_reg + 1'b1;
+  assign res_prod     = cnt_rdone_reg[1:0];
+  assign ev_take      = active && ev_valid;
 
   always @(posedge clk) begin
     if (!rst_n || !active) begin
       res_idx_reg     <= {LW{1'b0}};
+      res_first_reg   <= 1'b1;
       cnt_rstart_reg  <= {CW{1'b0}};
       cnt_rdone_reg   <= {CW{1'b0}};
       cnt_checked_reg <= {CW{1'b0}};
     end else begin
       if (res_take) begin
-        res_idx_reg <= res_last ? {LW{1'b0}} : res_idx_reg + 1'b1;
+        res_idx_reg   <= res_idx_next;
+        res_first_reg <= (res_idx_next == {LW{1'b0}});
         if (res_first) begin
           cnt_rstart_reg <= cnt_rstart_reg + 1'b1;
         end

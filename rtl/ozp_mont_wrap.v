@@ -484,6 +484,7 @@ module ozp_mont_wrap #(
       .in_slot      (in_slot),
       .pick         (pick),
       .grant_id     (grant_id),
+      .grant_wrap   (grant[0]),
       .desc_slot    (desc_slot),
       .issue        (issue),
       .slot_cut_ok  (slot_cut_ok),

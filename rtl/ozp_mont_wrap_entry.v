@@ -13,6 +13,7 @@ module ozp_mont_wrap_entry #(
     input wire       in_slot,
     input wire       pick,
     input wire [1:0] grant_id,
+    input wire       grant_wrap,  // the wrap FIFO's row holds the grant
     input wire       desc_slot,
     input wire       issue,
 
@@ -48,8 +49,9 @@ module ozp_mont_wrap_entry #(
   reg  [    LW:0] first_block  [0:NS-1];
   wire [    LW:0] pick_occ;
   wire [    LW:0] pick_block;
-  wire [    LW:0] pick_offset;
-  wire            pick_shared;
+  wire            occ_near;
+  wire            block_near;
+  wire            queued_ok;
   integer         k;
 
   // CHAIN GAPS
@@ -96,10 +98,13 @@ module ozp_mont_wrap_entry #(
   assign cut_wait      = slot_offset[in_slot][1:0];
 
   // PICK
-  assign pick_slot   = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
-  assign pick_shared = (grant_id == SRC_WRAP) && shared_reg[desc_slot];
-  assign pick_offset = pick_shared ? occ_reg : block_reg;
-  assign pick_ok     = (pick_offset <= PICK_DELAY);
+  // The occupancy test is formed from registers for either kind of grant, and
+  // the grant only selects one, because it settles late in the cycle.
+  assign pick_slot  = (grant_id == SRC_WRAP) ? desc_slot : (grant_id == 2'd2);
+  assign occ_near   = (occ_reg <= PICK_DELAY);
+  assign block_near = (block_reg <= PICK_DELAY);
+  assign queued_ok  = shared_reg[desc_slot] ? occ_near : block_near;
+  assign pick_ok    = grant_wrap ? queued_ok : block_near;
 
   // ENTRY ROW INDEX
   // Each slot's rows enter element 0 in order, so the row index within the
