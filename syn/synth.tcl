@@ -70,7 +70,12 @@ close $constr
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
 setundef -zero
-abc -D $period {*}$lib_args {*}$dont_use_args -constr $out/abc.constr
+# ABC times each module from flop output to flop input with no clock-to-Q or
+# setup time, so its target leaves them out of the period. Given the whole
+# period it slows paths that it thinks have slack, such as a 64-bit add behind
+# a carry-save level, past the real budget.
+set register_overhead 120
+abc -D [expr {$period - $register_overhead}] {*}$lib_args {*}$dont_use_args -constr $out/abc.constr
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
