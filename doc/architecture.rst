@@ -944,11 +944,14 @@ word of each row and the T word goes straight into a multiplier. The quotient
 unit also forms q_i·n_0 two cycles later, because q_i·n_0 and q_i·n_1 are
 needed in the same cycle.
 
-All five units are ``ozp_mul64``. The low-half units set ``PROD_W`` to 64, which
-leaves out the high words of the tree. Every row and carry of the tree is held
-as a low and a high 64-bit word, with the shift across the word boundary
-written out, because Verilator turns shifts of 128-bit vectors into slow
-wide-word calls. The gates are the same as for a 128-bit row.
+The full units are ``ozp_mul64`` and the low-half units ``ozp_mul64_low``. Each
+registers the output of one tree, ``ozp_mul64_tree``, whose ``PROD_W`` of 64
+leaves out the high words for the low half. The two widths are separate
+modules because the layout hardens each width as a block of its own, and the
+flow binds a block to its instances by module name. Every row and carry of
+the tree is held as a low and a high 64-bit word, with the shift across the
+word boundary written out, because Verilator turns shifts of 128-bit vectors
+into slow wide-word calls. The gates are the same as for a 128-bit row.
 
 A minimal element has two 64 × 64 multipliers (a_i·b_j and
 q_i·n_j). The quotient q_i = (t_0 + a_i·b_0)·n' mod 2^64 must be known before

@@ -1,5 +1,7 @@
 rtl/ozp_mul16.v
+rtl/ozp_mul64_tree.v
 rtl/ozp_mul64.v
+rtl/ozp_mul64_low.v
 rtl/ozp_mont_pe.v
 rtl/ozp_mont_wrap_entry.v
 rtl/ozp_mont_wrap.v

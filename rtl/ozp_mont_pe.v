@@ -328,9 +328,7 @@ module ozp_mont_pe #(
       .carry(quot_carry)
   );
 
-  ozp_mul64 #(
-      .PROD_W(64)
-  ) u_quot_abs (
+  ozp_mul64_low u_quot_abs (
       .clk  (clk),
       .a    (ab_sum[63:0]),
       .b    (np2_reg),
@@ -338,9 +336,7 @@ module ozp_mont_pe #(
       .carry(qs_carry)
   );
 
-  ozp_mul64 #(
-      .PROD_W(64)
-  ) u_quot_abc (
+  ozp_mul64_low u_quot_abc (
       .clk  (clk),
       .a    (ab_carry[63:0]),
       .b    (np2_reg),

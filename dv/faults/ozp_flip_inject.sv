@@ -170,12 +170,12 @@ module ozp_flip_inject #(
       `OZP_FLIP_REG(B + 31, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.t3_reg, $sformatf("pe%0d.t3_reg", pe))
       `OZP_FLIP_REG(B + 32, CL_ARRAY, ozp_pka.u_mont_array.g_pe[pe].u_pe.np1_reg, $sformatf("pe%0d.np1_reg", pe))
       `OZP_FLIP_REG(B + 33, CL_ARRAY, ozp_pka.u_mont_array.g_pe[pe].u_pe.np2_reg, $sformatf("pe%0d.np2_reg", pe))
-      `OZP_FLIP_REG(B + 34, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.g_full.sum_hi_reg, $sformatf("pe%0d.u_ab.sum_hi_reg", pe))
-      `OZP_FLIP_REG(B + 35, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.g_full.carry_hi_reg, $sformatf("pe%0d.u_ab.carry_hi_reg", pe))
-      `OZP_FLIP_REG(B + 36, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.g_full.sum_hi_reg, $sformatf("pe%0d.u_qn.sum_hi_reg", pe))
-      `OZP_FLIP_REG(B + 37, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.g_full.carry_hi_reg, $sformatf("pe%0d.u_qn.carry_hi_reg", pe))
-      `OZP_FLIP_REG(B + 38, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.g_full.sum_hi_reg, $sformatf("pe%0d.u_quot.sum_hi_reg", pe))
-      `OZP_FLIP_REG(B + 39, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.g_full.carry_hi_reg, $sformatf("pe%0d.u_quot.carry_hi_reg", pe))
+      `OZP_FLIP_REG(B + 34, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.sum_hi_reg, $sformatf("pe%0d.u_ab.sum_hi_reg", pe))
+      `OZP_FLIP_REG(B + 35, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_ab.carry_hi_reg, $sformatf("pe%0d.u_ab.carry_hi_reg", pe))
+      `OZP_FLIP_REG(B + 36, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.sum_hi_reg, $sformatf("pe%0d.u_qn.sum_hi_reg", pe))
+      `OZP_FLIP_REG(B + 37, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_qn.carry_hi_reg, $sformatf("pe%0d.u_qn.carry_hi_reg", pe))
+      `OZP_FLIP_REG(B + 38, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.sum_hi_reg, $sformatf("pe%0d.u_quot.sum_hi_reg", pe))
+      `OZP_FLIP_REG(B + 39, CL_ACC, ozp_pka.u_mont_array.g_pe[pe].u_pe.u_quot.carry_hi_reg, $sformatf("pe%0d.u_quot.carry_hi_reg", pe))
     end
   endgenerate
 
