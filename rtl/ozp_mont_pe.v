@@ -157,6 +157,12 @@ module ozp_mont_pe #(
   wire                 carry_qn0;
   reg     [      63:0] q_reg;
   reg     [       2:0] carry_u_reg;
+  wire    [      66:0] x4_sum;
+  wire    [      66:0] x4_carry;
+  // The sum is below 2^67, so the top majority bit is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      66:0] x4_majority;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [      66:0] x4_reg;
   reg                  tail4_reg;
   reg                  after_first_reg;
@@ -166,10 +172,35 @@ module ozp_mont_pe #(
   wire                 second;
   wire    [      63:0] col_high_sum;
   wire    [      64:0] col_high_carry;
-  wire    [       3:0] col_carry;
+  wire    [      67:0] col_row          [      0:5];
+  wire                 col_late;
+  wire    [      67:0] col_sum_a;
+  // The top bit of each majority carries out of the 68-bit column
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      67:0] col_maj_a;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      67:0] col_car_a;
+  wire    [      67:0] col_sum_b;
+  // The top bit of each majority carries out of the 68-bit column
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      67:0] col_maj_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      67:0] col_car_b;
+  wire    [      67:0] col_sum_c;
+  // The top bit of each majority carries out of the 68-bit column
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      67:0] col_maj_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      67:0] col_car_c;
+  wire    [      67:0] col_sum_d;
+  // The top bit of each majority carries out of the 68-bit column
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      67:0] col_maj_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      67:0] col_car_d;
+  wire    [      67:0] col_sum;
   reg     [      64:0] qn_high_reg;
   reg     [       3:0] col_carry_reg;
-  reg     [      67:0] col_sum;
   reg     [      63:0] word_reg;
 
   reg                  ev_valid_reg;
@@ -370,6 +401,14 @@ module ozp_mont_pe #(
   assign carry_u = {1'b0, low_sum[65:64]} +
                    {2'b00, !meta_reg[3][M_PLAIN] && !low_zero};
 
+  // The three words of the column pre-sum are compressed to two ahead of one
+  // adder, so that the add maps to a prefix adder.
+  assign x4_sum = {3'b000, t3_reg} ^ {2'b00, ab_low3_reg} ^ {2'b00, high_prev_reg};
+  assign x4_majority = ({3'b000, t3_reg} & {2'b00, ab_low3_reg}) |
+                       ({3'b000, t3_reg} & {2'b00, high_prev_reg}) |
+                       ({2'b00, ab_low3_reg} & {2'b00, high_prev_reg});
+  assign x4_carry = {x4_majority[65:0], 1'b0};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tail_pending_reg <= 1'b0;
@@ -398,7 +437,7 @@ module ozp_mont_pe #(
       high_prev_reg <= high3_reg;
     end
     if (meta_reg[3][M_VALID] && !meta_reg[3][M_FIRST]) begin
-      x4_reg <= {3'b000, t3_reg} + {2'b00, ab_low3_reg} + {2'b00, high_prev_reg};
+      x4_reg <= x4_sum + x4_carry;
     end else begin
       x4_reg <= {2'b00, high_prev_reg};
     end
@@ -422,15 +461,39 @@ module ozp_mont_pe #(
   assign second = meta_reg[4][M_VALID] && after_first_reg;
   assign col_high_sum = second ? quot_sum[127:64] : qn_high_reg[63:0];
   assign col_high_carry = second ? {1'b0, quot_carry[127:64]} : {64'd0, qn_high_reg[64]};
-  assign col_carry = second ? {1'b0, carry_u_reg} + {3'd0, carry_qn0} : col_carry_reg;
 
-  always @(*) begin
-    col_sum = {1'b0, x4_reg} + {4'd0, qn_sum[63:0]} + {4'd0, qn_carry[63:0]} +
-              {4'd0, col_high_sum} + {3'd0, col_high_carry} + {64'd0, col_carry};
-    if (tail4_reg) begin
-      col_sum = {1'b0, x4_reg} + {3'd0, qn_high_reg} + {64'd0, col_carry_reg};
-    end
-  end
+  // Column rows
+  // The tail word takes the high half of the last q*n product and the
+  // carry. The six rows are compressed to two in carry-save form ahead of
+  // one adder, so that the add maps to a prefix adder. The column 0 carry of
+  // q*n0 is the latest input, so it takes the free low bit of the last carry
+  // row.
+  assign col_row[0] = {1'b0, x4_reg};
+  assign col_row[1] = tail4_reg ? 68'd0 : {4'd0, qn_sum[63:0]};
+  assign col_row[2] = tail4_reg ? 68'd0 : {4'd0, qn_carry[63:0]};
+  assign col_row[3] = tail4_reg ? {3'd0, qn_high_reg} : {4'd0, col_high_sum};
+  assign col_row[4] = tail4_reg ? 68'd0 : {3'd0, col_high_carry};
+  assign col_row[5] = {64'd0, (second && !tail4_reg) ? {1'b0, carry_u_reg} : col_carry_reg};
+  assign col_late = second && !tail4_reg && carry_qn0;
+
+  // Column compression
+  assign col_sum_a = col_row[0] ^ col_row[1] ^ col_row[2];
+  assign col_maj_a = (col_row[0] & col_row[1]) | (col_row[0] & col_row[2]) |
+                     (col_row[1] & col_row[2]);
+  assign col_car_a = {col_maj_a[66:0], 1'b0};
+  assign col_sum_b = col_row[3] ^ col_row[4] ^ col_row[5];
+  assign col_maj_b = (col_row[3] & col_row[4]) | (col_row[3] & col_row[5]) |
+                     (col_row[4] & col_row[5]);
+  assign col_car_b = {col_maj_b[66:0], 1'b0};
+  assign col_sum_c = col_sum_a ^ col_car_a ^ col_sum_b;
+  assign col_maj_c = (col_sum_a & col_car_a) | (col_sum_a & col_sum_b) |
+                     (col_car_a & col_sum_b);
+  assign col_car_c = {col_maj_c[66:0], 1'b0};
+  assign col_sum_d = col_sum_c ^ col_car_c ^ col_car_b;
+  assign col_maj_d = (col_sum_c & col_car_c) | (col_sum_c & col_car_b) |
+                     (col_car_c & col_car_b);
+  assign col_car_d = {col_maj_d[66:0], col_late};
+  assign col_sum = col_sum_d + col_car_d;
 
   // The last word of a row is added in the cycle of the next row's column 0
   always @(posedge clk) begin
