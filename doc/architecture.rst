@@ -74,7 +74,11 @@ The exponent sequencer runs one ``ozp_exp_ctx`` per context, which holds the job
 state, the loads, the argument checks, the result store and the drain. It
 contains ``ozp_exp_job`` (descriptor fields, job parameters and request lists)
 and ``ozp_exp_chains`` (watchdog bound, CRT and FOLD programs, ALU request
-select and the two chain engines).
+select and the two chain engines). The four contexts are copies of one module.
+Each takes its context number, which places its operand-store region and tags
+its array commands, on the ``ctx`` port, tied to a constant in
+``ozp_exp_seq``. The layout therefore hardens ``ozp_exp_ctx`` once and places
+it four times.
 
 The auxiliary ALU keeps its request, control states and stuck rules in
 ``ozp_aux_alu``. It contains ``ozp_alu_port`` (read issue, write pass and the

@@ -1,9 +1,9 @@
 // Descriptor checks, operand loads and argument checks of a job, as its request lists.
 `include "ozp_defs.vh"
 
-module ozp_exp_args #(
-    parameter [`OZP_CTX_W-1:0] CTX = 2'd0
-) (
+module ozp_exp_args (
+    input wire [`OZP_CTX_W-1:0] ctx,
+
     // DESCRIPTOR FIELDS
     input  wire [ 7:0] opcode,
     input  wire [ 7:0] flags,
@@ -77,32 +77,32 @@ module ozp_exp_args #(
   localparam SW = `OZP_SADDR_W;
 
   // STORE ADDRESSES
-  localparam [SW-1:0] A_MOD = {CTX, 1'b0, `OZP_RG_MOD};
-  localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
-  localparam [SW-1:0] A_EXP = {CTX, 1'b0, `OZP_RG_EXP};
-  localparam [SW-1:0] A_EXP_Y = {CTX, 1'b1, `OZP_RG_EXP};
-  localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
-  localparam [SW-1:0] A_BASE_B = {CTX, 1'b1, `OZP_RG_BASE};
-  localparam [SW-1:0] A_TMP0 = {CTX, 1'b0, `OZP_RG_TMP0};
-  localparam [SW-1:0] A_FOLD_CK = {CTX, 1'b0, 11'h422};
+  wire [SW-1:0] a_mod = {ctx, 1'b0, `OZP_RG_MOD};
+  wire [SW-1:0] a_nprime = {ctx, 1'b0, `OZP_RG_NPRIME};
+  wire [SW-1:0] a_exp = {ctx, 1'b0, `OZP_RG_EXP};
+  wire [SW-1:0] a_exp_y = {ctx, 1'b1, `OZP_RG_EXP};
+  wire [SW-1:0] a_rsq = {ctx, 1'b0, `OZP_RG_RSQ};
+  wire [SW-1:0] a_base_a = {ctx, 1'b0, `OZP_RG_BASE};
+  wire [SW-1:0] a_base_b = {ctx, 1'b1, `OZP_RG_BASE};
+  wire [SW-1:0] a_tmp0 = {ctx, 1'b0, `OZP_RG_TMP0};
+  wire [SW-1:0] a_fold_ck = {ctx, 1'b0, 11'h422};
 
   // CRT operand places, as in the region map
-  localparam [SW-1:0] A_P = {CTX, 1'b0, `OZP_RG_MOD};
-  localparam [SW-1:0] A_Q = {CTX, 1'b1, `OZP_RG_MOD};
-  localparam [SW-1:0] A_DP = {CTX, 1'b0, `OZP_RG_EXP};
-  localparam [SW-1:0] A_DQ = {CTX, 1'b1, `OZP_RG_EXP};
-  localparam [SW-1:0] A_R2P = {CTX, 1'b0, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_R2Q = {CTX, 1'b1, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_N = {CTX, 1'b0, `OZP_RG_BASE};
-  localparam [SW-1:0] A_E = {CTX, 1'b1, `OZP_RG_BASE};
-  localparam [SW-1:0] A_C = {CTX, 1'b0, `OZP_RG_TMP0};
-  localparam [SW-1:0] A_R2N = {CTX, 1'b1, `OZP_RG_TMP0};
-  localparam [SW-1:0] A_QINV = {CTX, 1'b0, `OZP_RG_TMP2};
-  localparam [SW-1:0] A_Q_NPRIME = {CTX, 1'b1, `OZP_RG_NPRIME};
+  wire [SW-1:0] a_p = {ctx, 1'b0, `OZP_RG_MOD};
+  wire [SW-1:0] a_q = {ctx, 1'b1, `OZP_RG_MOD};
+  wire [SW-1:0] a_dp = {ctx, 1'b0, `OZP_RG_EXP};
+  wire [SW-1:0] a_dq = {ctx, 1'b1, `OZP_RG_EXP};
+  wire [SW-1:0] a_r2p = {ctx, 1'b0, `OZP_RG_RSQ};
+  wire [SW-1:0] a_r2q = {ctx, 1'b1, `OZP_RG_RSQ};
+  wire [SW-1:0] a_n = {ctx, 1'b0, `OZP_RG_BASE};
+  wire [SW-1:0] a_e = {ctx, 1'b1, `OZP_RG_BASE};
+  wire [SW-1:0] a_c = {ctx, 1'b0, `OZP_RG_TMP0};
+  wire [SW-1:0] a_r2n = {ctx, 1'b1, `OZP_RG_TMP0};
+  wire [SW-1:0] a_qinv = {ctx, 1'b0, `OZP_RG_TMP2};
+  wire [SW-1:0] a_q_nprime = {ctx, 1'b1, `OZP_RG_NPRIME};
 
-  reg  size_bad;
-  reg  opcode_bad;
+  reg size_bad;
+  reg opcode_bad;
   wire check_last_plain;  // index of FPREP, after the checks and NPRIME
 
   assign check_last_plain = (alu_index == (multi ? 4'd6 : 4'd4));
@@ -150,7 +150,7 @@ module ozp_exp_args #(
   always @(*) begin
     ld_haddr  = ptr_n;
     ld_bytes  = {words, 3'd0};
-    ld_dst    = A_MOD;
+    ld_dst    = a_mod;
     ld_words  = len;
     ld_enable = 1'b1;
     if (crt) begin
@@ -158,64 +158,64 @@ module ozp_exp_args #(
         4'd0: begin
           ld_haddr = ptr_p;
           ld_bytes = {p_len - 1'b1, 3'd0};
-          ld_dst   = A_P;
+          ld_dst   = a_p;
           ld_words = p_len;
         end
         4'd1: begin
           ld_haddr = ptr_q;
           ld_bytes = {q_len - 1'b1, 3'd0};
-          ld_dst   = A_Q;
+          ld_dst   = a_q;
           ld_words = q_len;
         end
         4'd2: begin
           ld_haddr = ptr_x;
           ld_bytes = {p_len - 1'b1, 3'd0};
-          ld_dst   = A_DP;
+          ld_dst   = a_dp;
           ld_words = p_len - 1'b1;
         end
         4'd3: begin
           ld_haddr = ptr_y;
           ld_bytes = {q_len - 1'b1, 3'd0};
-          ld_dst   = A_DQ;
+          ld_dst   = a_dq;
           ld_words = q_len - 1'b1;
         end
         4'd4: begin
           ld_haddr = ptr_qinv;
           ld_bytes = {p_len - 1'b1, 3'd0};
-          ld_dst   = A_QINV;
+          ld_dst   = a_qinv;
           ld_words = p_len;
         end
         4'd5: begin
           ld_haddr = ptr_n;
-          ld_dst   = A_N;
+          ld_dst   = a_n;
         end
         4'd6: begin
           ld_haddr = ptr_a;
-          ld_dst   = A_C;
+          ld_dst   = a_c;
         end
         4'd7: begin
           ld_haddr = ptr_e;
           ld_bytes = e_bytes;
-          ld_dst   = A_E;
+          ld_dst   = a_e;
           ld_words = e_words;
         end
         4'd8: begin
           ld_haddr  = ptr_r2p;
           ld_bytes  = {p_len - 1'b1, 3'd0};
-          ld_dst    = A_R2P;
+          ld_dst    = a_r2p;
           ld_words  = p_len;
           ld_enable = r2p;
         end
         4'd9: begin
           ld_haddr  = ptr_r2q;
           ld_bytes  = {q_len - 1'b1, 3'd0};
-          ld_dst    = A_R2Q;
+          ld_dst    = a_r2q;
           ld_words  = q_len;
           ld_enable = r2q;
         end
         default: begin
           ld_haddr  = ptr_r2n;
-          ld_dst    = A_R2N;
+          ld_dst    = a_r2n;
           ld_enable = r2n;
         end
       endcase
@@ -224,37 +224,37 @@ module ozp_exp_args #(
       case (ld_index)
         4'd1: begin
           ld_haddr = ptr_a;
-          ld_dst   = A_BASE_A;
+          ld_dst   = a_base_a;
         end
         4'd2: begin
           if (modexp) begin
             ld_haddr = ptr_x;
             ld_bytes = x_bytes;
-            ld_dst   = A_EXP;
+            ld_dst   = a_exp;
             ld_words = x_words;
           end else begin
             ld_haddr = ptr_b;
-            ld_dst   = A_BASE_B;
+            ld_dst   = a_base_b;
           end
         end
         4'd3: begin
           // X of MULTIEXP after B
           ld_haddr  = ptr_x;
           ld_bytes  = x_bytes;
-          ld_dst    = A_EXP;
+          ld_dst    = a_exp;
           ld_words  = x_words;
           ld_enable = multi;
         end
         4'd4: begin
           ld_haddr  = ptr_y;
           ld_bytes  = y_bytes;
-          ld_dst    = A_EXP_Y;
+          ld_dst    = a_exp_y;
           ld_words  = y_words;
           ld_enable = multi;
         end
         4'd5: begin
           ld_haddr  = ptr_r2n;
-          ld_dst    = A_RSQ;
+          ld_dst    = a_rsq;
           ld_enable = r2n;
         end
         default: begin
@@ -270,15 +270,15 @@ module ozp_exp_args #(
     chk_op         = `OZP_ALU_CHECK;
     chk_len        = len;
     chk_arg        = {`OZP_ALU_ARG_W{1'b0}};
-    chk_x          = A_MOD;
-    chk_m          = A_MOD;
-    chk_dst        = A_TMP0;
+    chk_x          = a_mod;
+    chk_m          = a_mod;
+    chk_dst        = a_tmp0;
     check_last     = 1'b0;
     check_exponent = 1'b0;
     if (fold && check_last_plain) begin
       // check 8 after every other check
       chk_op     = `OZP_ALU_FPREP;
-      chk_dst    = A_FOLD_CK;
+      chk_dst    = a_fold_ck;
       check_last = 1'b1;
     end else if (crt) begin
       // in load order: p, q and their n', dp, dq, N, c < N, e
@@ -286,49 +286,49 @@ module ozp_exp_args #(
       case (alu_index)
         4'd0: begin
           chk_len = p_len - 1'b1;
-          chk_x   = A_P;
+          chk_x   = a_p;
         end
         4'd1: begin
           chk_len = q_len - 1'b1;
-          chk_x   = A_Q;
+          chk_x   = a_q;
         end
         4'd2: begin
           chk_op  = `OZP_ALU_NPRIME;
           chk_len = p_len;
-          chk_x   = A_P;
-          chk_m   = A_P;
-          chk_dst = A_NPRIME;
+          chk_x   = a_p;
+          chk_m   = a_p;
+          chk_dst = a_nprime;
         end
         4'd3: begin
           chk_op  = `OZP_ALU_NPRIME;
           chk_len = q_len;
-          chk_x   = A_Q;
-          chk_m   = A_Q;
-          chk_dst = A_Q_NPRIME;
+          chk_x   = a_q;
+          chk_m   = a_q;
+          chk_dst = a_q_nprime;
         end
         4'd4: begin
           chk_len        = p_len - 1'b1;
-          chk_x          = A_DP;
+          chk_x          = a_dp;
           check_exponent = 1'b1;
         end
         4'd5: begin
           chk_len        = q_len - 1'b1;
-          chk_x          = A_DQ;
+          chk_x          = a_dq;
           check_exponent = 1'b1;
         end
         4'd6: begin
           chk_len = words;
-          chk_x   = A_N;
+          chk_x   = a_n;
         end
         4'd7: begin
           chk_op = `OZP_ALU_CMP;
-          chk_x  = A_C;
-          chk_m  = A_N;
+          chk_x  = a_c;
+          chk_m  = a_n;
         end
         default: begin
           chk_len        = e_words;
           chk_arg        = {2'd0, e_len};
-          chk_x          = A_E;
+          chk_x          = a_e;
           check_exponent = 1'b1;
         end
       endcase
@@ -342,26 +342,26 @@ module ozp_exp_args #(
         4'd1: begin
           chk_len        = x_words;
           chk_arg        = {2'd0, x_exp_bits};
-          chk_x          = A_EXP;
+          chk_x          = a_exp;
           check_exponent = 1'b1;
         end
         4'd2: begin
           chk_len        = y_words;
           chk_arg        = {2'd0, y_len};
-          chk_x          = A_EXP_Y;
+          chk_x          = a_exp_y;
           check_exponent = 1'b1;
         end
         4'd3: begin
           chk_op = `OZP_ALU_CMP;
-          chk_x  = A_BASE_A;
+          chk_x  = a_base_a;
         end
         4'd4: begin
           chk_op = `OZP_ALU_CMP;
-          chk_x  = A_BASE_B;
+          chk_x  = a_base_b;
         end
         default: begin
           chk_op  = `OZP_ALU_NPRIME;
-          chk_dst = A_NPRIME;
+          chk_dst = a_nprime;
         end
       endcase
     end else begin
@@ -374,20 +374,20 @@ module ozp_exp_args #(
           if (modexp) begin
             chk_len        = x_words;
             chk_arg        = {2'd0, x_exp_bits};
-            chk_x          = A_EXP;
+            chk_x          = a_exp;
             check_exponent = 1'b1;
           end else begin
             chk_op = `OZP_ALU_CMP;
-            chk_x  = A_BASE_B;
+            chk_x  = a_base_b;
           end
         end
         4'd2: begin
           chk_op = `OZP_ALU_CMP;
-          chk_x  = A_BASE_A;
+          chk_x  = a_base_a;
         end
         default: begin
           chk_op  = `OZP_ALU_NPRIME;
-          chk_dst = A_NPRIME;
+          chk_dst = a_nprime;
         end
       endcase
     end

@@ -2,11 +2,11 @@
 `include "ozp_defs.vh"
 
 module ozp_exp_chains #(
-    parameter [`OZP_CTX_W-1:0] CTX = 2'd0,
     parameter POS_W = 12
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [`OZP_CTX_W-1:0] ctx,
 
     // JOB CONTROL
     input  wire        stop,
@@ -93,7 +93,6 @@ module ozp_exp_chains #(
 );
 
   localparam LW = `OZP_LEN_W;
-  localparam SW = `OZP_SADDR_W;
   localparam AW = `OZP_BANK_AW + 1;
 
   // CHAIN KINDS
@@ -101,27 +100,22 @@ module ozp_exp_chains #(
   localparam [2:0] K_MODMUL = 3'd1;
   localparam [2:0] K_MULTI = 3'd5;
 
-  // STORE ADDRESSES
-  localparam [SW-1:0] A_MOD = {CTX, 1'b0, `OZP_RG_MOD};
-  localparam [SW-1:0] A_NPRIME = {CTX, 1'b0, `OZP_RG_NPRIME};
-  localparam [SW-1:0] A_EXP = {CTX, 1'b0, `OZP_RG_EXP};
-  localparam [SW-1:0] A_EXP_Y = {CTX, 1'b1, `OZP_RG_EXP};
-  localparam [SW-1:0] A_FOLD_ACC = {CTX, 1'b0, 11'h430};
-  localparam [SW-1:0] A_RSQ = {CTX, 1'b0, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_BASE_A = {CTX, 1'b0, `OZP_RG_BASE};
-  localparam [SW-1:0] A_BASE_B = {CTX, 1'b1, `OZP_RG_BASE};
-  localparam [SW-1:0] A_TMP0 = {CTX, 1'b0, `OZP_RG_TMP0};
-  localparam [SW-1:0] A_TMP1 = {CTX, 1'b0, `OZP_RG_TMP1};
-  localparam [SW-1:0] A_TMP2 = {CTX, 1'b0, `OZP_RG_TMP2};
+  // REGION ADDRESSES ({bank, word})
+  localparam [AW-1:0] A_MOD = {1'b0, `OZP_RG_MOD};
+  localparam [AW-1:0] A_NPRIME = {1'b0, `OZP_RG_NPRIME};
+  localparam [AW-1:0] A_EXP = {1'b0, `OZP_RG_EXP};
+  localparam [AW-1:0] A_EXP_Y = {1'b1, `OZP_RG_EXP};
+  localparam [AW-1:0] A_FOLD_ACC = {1'b0, 11'h430};
+  localparam [AW-1:0] A_RSQ = {1'b0, `OZP_RG_RSQ};
+  localparam [AW-1:0] A_BASE_A = {1'b0, `OZP_RG_BASE};
+  localparam [AW-1:0] A_BASE_B = {1'b1, `OZP_RG_BASE};
+  localparam [AW-1:0] A_TMP0 = {1'b0, `OZP_RG_TMP0};
+  localparam [AW-1:0] A_TMP1 = {1'b0, `OZP_RG_TMP1};
+  localparam [AW-1:0] A_TMP2 = {1'b0, `OZP_RG_TMP2};
 
   // CRT operand places, as in the region map
-  localparam [SW-1:0] A_Q = {CTX, 1'b1, `OZP_RG_MOD};
-  localparam [SW-1:0] A_DQ = {CTX, 1'b1, `OZP_RG_EXP};
-  localparam [SW-1:0] A_R2Q = {CTX, 1'b1, `OZP_RG_RSQ};
-  localparam [SW-1:0] A_N = {CTX, 1'b0, `OZP_RG_BASE};
-  localparam [SW-1:0] A_R2N = {CTX, 1'b1, `OZP_RG_TMP0};
-  localparam [AW-1:0] A_N_NP = {1'b0, 11'h421};
-  localparam [AW-1:0] A_N_SEED = {1'b1, 11'h000};
+  localparam [AW-1:0] A_DQ = {1'b1, `OZP_RG_EXP};
+  localparam [AW-1:0] A_R2Q = {1'b1, `OZP_RG_RSQ};
 
   wire [POS_W-1:0] top_index;
   wire [POS_W-1:0] top_pos;
@@ -136,10 +130,45 @@ module ozp_exp_chains #(
   wire [1:0] eng_busy;
 
   // first engine's chain shape
-  reg [2:0] e0_kind;
-  reg e0_r2n;
-  reg [POS_W-1:0] e0_top_index;
-  reg [POS_W-1:0] e0_top_pos;
+  localparam E0_W = 3 + 1 + `OZP_WIN_W + LW + 4 + `OZP_BITS_W + 2 * POS_W + 17 * AW + 7;
+  reg [2:0] e0_kind_next;
+  reg e0_r2n_next;
+  reg [POS_W-1:0] e0_top_index_next;
+  reg [POS_W-1:0] e0_top_pos_next;
+  reg [E0_W-1:0] e0_shape_reg;
+  wire [E0_W-1:0] e0_shape_next;
+  wire [2:0] e0_kind;
+  wire e0_r2n;
+  wire [`OZP_WIN_W-1:0] e0_window;
+  wire [LW-1:0] e0_len;
+  wire [3:0] e0_squares;
+  wire [`OZP_BITS_W-1:0] e0_x_bits;
+  wire [POS_W-1:0] e0_top_index;
+  wire [POS_W-1:0] e0_top_pos;
+  wire [AW-1:0] e0_mod;
+  wire [AW-1:0] e0_np;
+  wire [AW-1:0] e0_seed;
+  wire [AW-1:0] e0_rsq;
+  wire [AW-1:0] e0_base;
+  wire [AW-1:0] e0_base_b;
+  wire [AW-1:0] e0_conv;
+  wire e0_conv_base;
+  wire e0_table_bank;
+  wire [AW-1:0] e0_exp;
+  wire [AW-1:0] e0_exp_b;
+  wire [AW-1:0] e0_a0;
+  wire [AW-1:0] e0_b0;
+  wire [AW-1:0] e0_d0;
+  wire [AW-1:0] e0_a1;
+  wire [AW-1:0] e0_b1;
+  wire [AW-1:0] e0_d1;
+  wire e0_two;
+  wire e0_mid;
+  wire [AW-1:0] e0_a_mid;
+  wire [AW-1:0] e0_d_mid;
+  wire e0_plain;
+  wire e0_a_one;
+  wire e0_b_one;
 
   // FOLD program outputs
   wire [`OZP_ALU_OP_W-1:0] fold_alu_op;
@@ -206,7 +235,12 @@ module ozp_exp_chains #(
   wire [`OZP_BITS_W-1:0] crt_q_x_bits;
   wire [POS_W-1:0] crt_q_top_index;
   wire [POS_W-1:0] crt_q_top_pos;
-  wire crt_q_n;
+  wire [LW-1:0] crt_q_len;
+  wire [3:0] crt_q_squares;
+  wire [AW-1:0] crt_q_mod;
+  wire [AW-1:0] crt_q_np;
+  wire [AW-1:0] crt_q_seed;
+  wire [AW-1:0] crt_q_rsq;
   wire crt_q_b_one;
 
   // WATCHDOG BOUND
@@ -335,7 +369,12 @@ module ozp_exp_chains #(
       .q_x_bits     (crt_q_x_bits),
       .q_top_index  (crt_q_top_index),
       .q_top_pos    (crt_q_top_pos),
-      .q_n_domain   (crt_q_n),
+      .q_len        (crt_q_len),
+      .q_squares    (crt_q_squares),
+      .q_mod_addr   (crt_q_mod),
+      .q_np_addr    (crt_q_np),
+      .q_seed_addr  (crt_q_seed),
+      .q_rsq_addr   (crt_q_rsq),
       .q_b_one      (crt_q_b_one)
   );
 
@@ -347,22 +386,73 @@ module ozp_exp_chains #(
   // shape of the first engine's chain
   always @(*) begin
     if (crt) begin
-      e0_kind      = crt_kind;
-      e0_r2n       = crt_r2n;
-      e0_top_index = crt_top_index;
-      e0_top_pos   = crt_top_pos;
+      e0_kind_next      = crt_kind;
+      e0_r2n_next       = crt_r2n;
+      e0_top_index_next = crt_top_index;
+      e0_top_pos_next   = crt_top_pos;
     end else if (fold) begin
-      e0_kind      = fold_kind;
-      e0_r2n       = 1'b1;
-      e0_top_index = fold_win_index;
-      e0_top_pos   = fold_win_pos;
+      e0_kind_next      = fold_kind;
+      e0_r2n_next       = 1'b1;
+      e0_top_index_next = fold_win_index;
+      e0_top_pos_next   = fold_win_pos;
     end else begin
-      e0_kind      = multi ? K_MULTI : modexp ? K_MODEXP : K_MODMUL;
-      e0_r2n       = r2n;
-      e0_top_index = top_index;
-      e0_top_pos   = top_pos;
+      e0_kind_next      = multi ? K_MULTI : modexp ? K_MODEXP : K_MODMUL;
+      e0_r2n_next       = r2n;
+      e0_top_index_next = top_index;
+      e0_top_pos_next   = top_pos;
     end
   end
+
+  // The shape is registered once more, so that the job's opcode selects stay
+  // out of the command path. The engine first reads it in the cycle after its
+  // go, and the programs hold a chain's shape from its go to its end.
+  assign e0_shape_next = {
+    e0_kind_next,
+    e0_r2n_next,
+    crt ? crt_window : window,
+    crt ? crt_len : len,
+    crt ? crt_squares : squares_n,
+    crt ? crt_x_bits : x_exp_bits,
+    e0_top_index_next,
+    e0_top_pos_next,
+    crt ? crt_mod : A_MOD,
+    crt ? crt_np : A_NPRIME,
+    crt ? crt_seed : A_TMP0,
+    crt ? crt_rsq : A_RSQ,
+    crt ? crt_base : A_BASE_A,
+    A_BASE_B,
+    crt ? crt_conv : A_TMP1,
+    crt & crt_conv_base,
+    crt ? crt_table_bank : 1'b1,
+    crt ? crt_exp : A_EXP,
+    A_EXP_Y,
+    fold ? fold_a0 : crt_a0,
+    fold ? fold_b0 : crt_b0,
+    fold ? fold_d0 : crt_d0,
+    crt_a1,
+    crt_b1,
+    crt_d1,
+    crt_two & ~fold,
+    crt & crt_mid,
+    crt_a_mid,
+    crt_d_mid,
+    crt_plain | fold,
+    fold & fold_a_one,
+    fold & fold_b_one
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e0_shape_reg <= {E0_W{1'b0}};
+    end else begin
+      e0_shape_reg <= e0_shape_next;
+    end
+  end
+
+  assign {e0_kind, e0_r2n, e0_window, e0_len, e0_squares, e0_x_bits, e0_top_index, e0_top_pos,
+          e0_mod, e0_np, e0_seed, e0_rsq, e0_base, e0_base_b, e0_conv, e0_conv_base,
+          e0_table_bank, e0_exp, e0_exp_b, e0_a0, e0_b0, e0_d0, e0_a1, e0_b1, e0_d1, e0_two,
+          e0_mid, e0_a_mid, e0_d_mid, e0_plain, e0_a_one, e0_b_one} = e0_shape_reg;
 
   // FOLD PROGRAM
   wire fold_count_bad;
@@ -406,11 +496,11 @@ module ozp_exp_chains #(
   );
 
   ozp_exp_engine #(
-      .CTX  (CTX),
       .POS_W(POS_W)
   ) u_engine0 (
       .clk          (clk),
       .rst_n        (rst_n),
+      .ctx          (ctx),
       .go           (eng_go[0]),
       .stop         (stop),
       .busy         (eng_busy[0]),
@@ -418,37 +508,37 @@ module ozp_exp_chains #(
       .drained      (eng_drained[0]),
       .kind         (e0_kind),
       .r2n          (e0_r2n),
-      .window       (crt ? crt_window : window),
-      .len          (crt ? crt_len : len),
-      .squares      (crt ? crt_squares : squares_n),
-      .x_bits       (crt ? crt_x_bits : x_exp_bits),
+      .window       (e0_window),
+      .len          (e0_len),
+      .squares      (e0_squares),
+      .x_bits       (e0_x_bits),
       .y_bits       (y_len),
       .top_index    (e0_top_index),
       .top_pos      (e0_top_pos),
-      .mod_addr     (crt ? crt_mod : A_MOD[AW-1:0]),
-      .np_addr      (crt ? crt_np : A_NPRIME[AW-1:0]),
-      .seed_addr    (crt ? crt_seed : A_TMP0[AW-1:0]),
-      .rsq_addr     (crt ? crt_rsq : A_RSQ[AW-1:0]),
-      .base_addr    (crt ? crt_base : A_BASE_A[AW-1:0]),
-      .base_b_addr  (A_BASE_B[AW-1:0]),
-      .conv_addr    (crt ? crt_conv : A_TMP1[AW-1:0]),
-      .conv_base    (crt & crt_conv_base),
-      .table_bank   (crt ? crt_table_bank : 1'b1),
-      .exp_addr     (crt ? crt_exp : A_EXP[AW-1:0]),
-      .exp_b_addr   (A_EXP_Y[AW-1:0]),
-      .prod_a0      (fold ? fold_a0 : crt_a0),
-      .prod_b0      (fold ? fold_b0 : crt_b0),
-      .prod_d0      (fold ? fold_d0 : crt_d0),
-      .prod_a1      (crt_a1),
-      .prod_b1      (crt_b1),
-      .prod_d1      (crt_d1),
-      .prod_two     (crt_two & ~fold),
-      .prod_mid     (crt & crt_mid),
-      .prod_a_mid   (crt_a_mid),
-      .prod_d_mid   (crt_d_mid),
-      .prod_plain   (crt_plain | fold),
-      .prod_a_one   (fold & fold_a_one),
-      .prod_b_one   (fold & fold_b_one),
+      .mod_addr     (e0_mod),
+      .np_addr      (e0_np),
+      .seed_addr    (e0_seed),
+      .rsq_addr     (e0_rsq),
+      .base_addr    (e0_base),
+      .base_b_addr  (e0_base_b),
+      .conv_addr    (e0_conv),
+      .conv_base    (e0_conv_base),
+      .table_bank   (e0_table_bank),
+      .exp_addr     (e0_exp),
+      .exp_b_addr   (e0_exp_b),
+      .prod_a0      (e0_a0),
+      .prod_b0      (e0_b0),
+      .prod_d0      (e0_d0),
+      .prod_a1      (e0_a1),
+      .prod_b1      (e0_b1),
+      .prod_d1      (e0_d1),
+      .prod_two     (e0_two),
+      .prod_mid     (e0_mid),
+      .prod_a_mid   (e0_a_mid),
+      .prod_d_mid   (e0_d_mid),
+      .prod_plain   (e0_plain),
+      .prod_a_one   (e0_a_one),
+      .prod_b_one   (e0_b_one),
       .joint        (multi),
       .chain_bad    (fold_count_bad),
       .slot_req     (slot_req[0]),
@@ -471,11 +561,11 @@ module ozp_exp_chains #(
   );
 
   ozp_exp_engine #(
-      .CTX  (CTX),
       .POS_W(POS_W)
   ) u_engine1 (
       .clk          (clk),
       .rst_n        (rst_n),
+      .ctx          (ctx),
       .go           (eng_go[1]),
       .stop         (stop),
       .busy         (eng_busy[1]),
@@ -484,32 +574,32 @@ module ozp_exp_chains #(
       .kind         (crt_q_kind),
       .r2n          (1'b1),
       .window       (window),
-      .len          (crt_q_n ? len : q_len),
-      .squares      (crt_q_n ? squares_n : squares_q),
+      .len          (crt_q_len),
+      .squares      (crt_q_squares),
       .x_bits       (crt_q_x_bits),
       .y_bits       (crt_q_x_bits),
       .top_index    (crt_q_top_index),
       .top_pos      (crt_q_top_pos),
-      .mod_addr     (crt_q_n ? A_N[AW-1:0] : A_Q[AW-1:0]),
-      .np_addr      (crt_q_n ? A_N_NP : {1'b1, `OZP_RG_NPRIME}),
-      .seed_addr    (crt_q_n ? A_N_SEED : {1'b1, `OZP_RG_TMP0}),
-      .rsq_addr     (crt_q_n ? A_R2N[AW-1:0] : A_R2Q[AW-1:0]),
+      .mod_addr     (crt_q_mod),
+      .np_addr      (crt_q_np),
+      .seed_addr    (crt_q_seed),
+      .rsq_addr     (crt_q_rsq),
       .base_addr    ({1'b1, `OZP_RG_BASE}),
       .base_b_addr  ({1'b1, `OZP_RG_BASE}),
       .conv_addr    ({1'b1, 11'h440}),
       .conv_base    (1'b0),
       .table_bank   (1'b1),
-      .exp_addr     (A_DQ[AW-1:0]),
-      .exp_b_addr   (A_DQ[AW-1:0]),
+      .exp_addr     (A_DQ),
+      .exp_b_addr   (A_DQ),
       .prod_a0      (crt_q_a0),
       .prod_b0      (crt_q_b0),
       .prod_d0      (crt_q_d0),
       .prod_a1      (crt_q_a1),
-      .prod_b1      (crt_q_n ? A_R2N[AW-1:0] : A_R2Q[AW-1:0]),
+      .prod_b1      (crt_q_rsq),
       .prod_d1      ({1'b1, 11'h280}),
       .prod_two     (crt_q_two),
       .prod_mid     (crt_q_mid),
-      .prod_a_mid   (A_R2Q[AW-1:0]),
+      .prod_a_mid   (A_R2Q),
       .prod_d_mid   ({1'b1, 11'h200}),
       .prod_plain   (1'b0),
       .prod_a_one   (1'b0),
@@ -543,33 +633,33 @@ module ozp_exp_chains #(
     alu_op  = `OZP_ALU_CHECK;
     alu_len = len;
     alu_arg = {`OZP_ALU_ARG_W{1'b0}};
-    alu_x   = A_MOD;
-    alu_y   = A_MOD;
-    alu_m   = A_MOD;
-    alu_dst = A_TMP0;
+    alu_x   = {ctx, A_MOD};
+    alu_y   = {ctx, A_MOD};
+    alu_m   = {ctx, A_MOD};
+    alu_dst = {ctx, A_TMP0};
     if (program_phase && crt) begin
       alu_op  = crt_alu_op;
       alu_len = crt_alu_len;
       alu_arg = crt_alu_arg;
-      alu_x   = {CTX, crt_alu_x};
-      alu_y   = {CTX, crt_alu_y};
-      alu_m   = {CTX, crt_alu_m};
-      alu_dst = {CTX, crt_alu_dst};
+      alu_x   = {ctx, crt_alu_x};
+      alu_y   = {ctx, crt_alu_y};
+      alu_m   = {ctx, crt_alu_m};
+      alu_dst = {ctx, crt_alu_dst};
     end else if (rdbl_phase) begin
       alu_op  = `OZP_ALU_RDBL;
       alu_arg = 8'd128 + {1'b0, odd_n};
     end else if (finsub_phase) begin
       alu_op  = `OZP_ALU_FINSUB;
-      alu_x   = fold ? A_FOLD_ACC : A_TMP1;
-      alu_dst = A_TMP2;
+      alu_x   = {ctx, fold ? A_FOLD_ACC : A_TMP1};
+      alu_dst = {ctx, A_TMP2};
     end else if (program_phase) begin
       alu_op  = fold_alu_op;
       alu_len = fold_alu_len;
       alu_arg = fold_alu_arg;
-      alu_x   = {CTX, fold_alu_x};
-      alu_y   = {CTX, fold_alu_y};
-      alu_m   = {CTX, fold_alu_m};
-      alu_dst = {CTX, fold_alu_dst};
+      alu_x   = {ctx, fold_alu_x};
+      alu_y   = {ctx, fold_alu_y};
+      alu_m   = {ctx, fold_alu_m};
+      alu_dst = {ctx, fold_alu_dst};
     end else begin
       alu_op  = chk_op;
       alu_len = chk_len;

@@ -91,7 +91,12 @@ module ozp_exp_crt #(
     output wire [`OZP_BITS_W-1:0] q_x_bits,
     output wire [      POS_W-1:0] q_top_index,
     output wire [      POS_W-1:0] q_top_pos,
-    output wire                   q_n_domain,  // second engine on N for the verification set-up
+    output wire [ `OZP_LEN_W-1:0] q_len,
+    output wire [            3:0] q_squares,
+    output wire [ `OZP_BANK_AW:0] q_mod_addr,
+    output wire [ `OZP_BANK_AW:0] q_np_addr,
+    output wire [ `OZP_BANK_AW:0] q_seed_addr,
+    output wire [ `OZP_BANK_AW:0] q_rsq_addr,
     output wire                   q_b_one
 );
 
@@ -167,6 +172,7 @@ module ozp_exp_crt #(
   localparam [AW-1:0] MQR_VAL = {1'b0, 11'h3c0};
   localparam [AW-1:0] H_RAW = {1'b0, 11'h200};
   localparam [AW-1:0] N_SEED = {1'b1, 11'h000};
+  localparam [AW-1:0] Q_RSQ = {1'b1, `OZP_RG_RSQ};
   localparam [AW-1:0] HQ_VAL = {1'b1, 11'h100};
   localparam [AW-1:0] V_RAW = {1'b1, 11'h180};
   localparam [AW-1:0] V_VAL = {1'b1, 11'h200};
@@ -196,6 +202,7 @@ module ozp_exp_crt #(
   reg [4:0] side_step_reg;
   reg [4:0] side_step;
   reg [4:0] alu_sel;
+  wire side_pick;
   wire side_req;
   wire side_room;
   wire hold;
@@ -245,7 +252,7 @@ module ozp_exp_crt #(
   reg [         AW-1:0] prod_d_mid_next;
   reg                   prod_plain_next;
   reg [    SHAPE_W-1:0] shape_reg;
-  localparam Q_SHAPE_W = 3 + 4 * AW + 4;
+  localparam Q_SHAPE_W = 3 + 4 * AW + 3 + `OZP_LEN_W + 4 + 4 * AW;
   reg  [           2:0] q_kind_next;
   reg  [        AW-1:0] q_prod_a0_next;
   reg  [        AW-1:0] q_prod_b0_next;
@@ -253,7 +260,7 @@ module ozp_exp_crt #(
   reg  [        AW-1:0] q_prod_a1_next;
   reg                   q_prod_two_next;
   reg                   q_prod_mid_next;
-  reg                   q_n_domain_next;
+  reg                   q_n_domain_next;  // second engine on N for the verification set-up
   reg                   q_b_one_next;
   reg  [ Q_SHAPE_W-1:0] q_shape_reg;
   wire                  horner_chain;
@@ -309,7 +316,10 @@ module ozp_exp_crt #(
       ((step_reg == C_VERIFY) & (~np_n_ready | ~setup_ready)) |
       ((step_reg == C_SUB) & ~fin_p_ready) | ((step_reg == C_CMP) & ~fin_c_ready));
   assign side_room = ((chain_step & ~skip) | hold) & ~side_busy_reg;
-  assign side_req = (np_n_wait_reg | fin_p_wait_reg | fin_c_wait_reg) & side_room & ~stop;
+  // The operands are chosen without stop, which gates only the request, so
+  // that the fault manager's stop stays off the ALU operand outputs.
+  assign side_pick = (np_n_wait_reg | fin_p_wait_reg | fin_c_wait_reg) & side_room;
+  assign side_req = side_pick & ~stop;
 
   always @(*) begin
     if (np_n_wait_reg) begin
@@ -319,7 +329,7 @@ module ozp_exp_crt #(
     end else begin
       side_step = C_FIN_C;
     end
-    alu_sel = side_req ? side_step : step_reg;
+    alu_sel = side_pick ? side_step : step_reg;
   end
 
   // VERIFICATION SET-UP
@@ -576,8 +586,8 @@ module ozp_exp_crt #(
     end
   end
 
-  assign {q_kind, q_prod_a0, q_prod_b0, q_prod_d0, q_prod_a1, q_prod_two, q_prod_mid, q_n_domain,
-          q_b_one} = q_shape_reg;
+  assign {q_kind, q_prod_a0, q_prod_b0, q_prod_d0, q_prod_a1, q_prod_two, q_prod_mid, q_b_one, q_len,
+          q_squares, q_mod_addr, q_np_addr, q_seed_addr, q_rsq_addr} = q_shape_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -591,8 +601,13 @@ module ozp_exp_crt #(
         q_prod_a1_next,
         q_prod_two_next,
         q_prod_mid_next,
-        q_n_domain_next,
-        q_b_one_next
+        q_b_one_next,
+        q_n_domain_next ? len_n : len_q,
+        q_n_domain_next ? squares_n : squares_q,
+        q_n_domain_next ? N_MOD : Q_MOD,
+        q_n_domain_next ? N_NP : Q_NP,
+        q_n_domain_next ? N_SEED : N_RSQ,
+        q_n_domain_next ? N_RSQ : Q_RSQ
       };
     end
   end

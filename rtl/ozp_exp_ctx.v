@@ -2,11 +2,11 @@
 `include "ozp_defs.vh"
 
 module ozp_exp_ctx #(
-    parameter [`OZP_CTX_W-1:0] CTX = 2'd0,
     parameter POS_W = 12
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [`OZP_CTX_W-1:0] ctx,    // context number, a constant in the sequencer
 
     // JOB
     input  wire                   job_start,
@@ -131,8 +131,8 @@ module ozp_exp_ctx #(
   localparam [63:0] PLAIN_NEED = 64'h1111_1111_1111_1231;
 
   // STORE ADDRESSES
-  localparam [SW-1:0] A_TMP2 = {CTX, 1'b0, `OZP_RG_TMP2};
-  localparam [SW-1:0] A_M = {CTX, 1'b1, `OZP_RG_TMP1};
+  wire [SW-1:0] a_tmp2 = {ctx, 1'b0, `OZP_RG_TMP2};
+  wire [SW-1:0] a_m = {ctx, 1'b1, `OZP_RG_TMP1};
 
   reg [4:0] state_reg;
   reg [7:0] status_reg;
@@ -232,11 +232,10 @@ module ozp_exp_ctx #(
   wire [1:0] eng_drained;
 
   // DESCRIPTOR AND JOB PARAMETERS
-  ozp_exp_job #(
-      .CTX(CTX)
-  ) u_job (
+  ozp_exp_job u_job (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ctx           (ctx),
       .capture       (job_start && (state_reg == S_IDLE)),
       .decode        (state_reg == S_DECODE),
       .job_desc      (job_desc),
@@ -290,11 +289,11 @@ module ozp_exp_ctx #(
 
   // CHAINS AND PROGRAMS
   ozp_exp_chains #(
-      .CTX  (CTX),
       .POS_W(POS_W)
   ) u_chains (
       .clk          (clk),
       .rst_n        (rst_n),
+      .ctx          (ctx),
       .stop         (fm_stop),
       .bound_start  (state_reg == S_PREP),
       .program_start((state_reg == S_EVAL) && eval_ok),
@@ -378,7 +377,7 @@ module ozp_exp_ctx #(
 
   // RESULT STORE
   assign st_req = (state_reg == S_STORE) & ~st_out_reg & ~fm_stop;
-  assign st_src = crt ? A_M : A_TMP2;
+  assign st_src = crt ? a_m : a_tmp2;
   assign st_words = words;
   assign st_haddr = ptr_result;
   assign st_bytes = {words, 3'd0};

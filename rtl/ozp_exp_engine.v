@@ -2,11 +2,11 @@
 `include "ozp_defs.vh"
 
 module ozp_exp_engine #(
-    parameter [`OZP_CTX_W-1:0] CTX = 2'd0,
     parameter POS_W = 12
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [`OZP_CTX_W-1:0] ctx,
 
     // CHAIN REQUEST
     input  wire go,
@@ -97,11 +97,11 @@ module ozp_exp_engine #(
 
   // CHAIN PROGRAM
   ozp_exp_prog #(
-      .CTX  (CTX),
       .POS_W(POS_W)
   ) u_prog (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctx        (ctx),
       .start      (slot_req & slot_grant),
       .active     (state_reg == E_RUN),
       .stop       (stop),

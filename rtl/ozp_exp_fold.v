@@ -37,11 +37,11 @@ module ozp_exp_fold #(
     output wire [           2:0] kind,
     output wire [     POS_W-1:0] win_index,
     output wire [     POS_W-1:0] win_pos,
-    output reg  [`OZP_BANK_AW:0] prod_a0,
-    output reg  [`OZP_BANK_AW:0] prod_b0,
+    output wire [`OZP_BANK_AW:0] prod_a0,
+    output wire [`OZP_BANK_AW:0] prod_b0,
     output wire [`OZP_BANK_AW:0] prod_d0,
-    output reg                   prod_a_one,
-    output reg                   prod_b_one,
+    output wire                  prod_a_one,
+    output wire                  prod_b_one,
     output wire                  count_bad    // squaring count upset, marks the next chain
 );
 
@@ -86,6 +86,14 @@ module ozp_exp_fold #(
   reg              count_bad_reg;
   reg              first_reg;
   reg              done_reg;
+  reg  [   AW-1:0] prod_a0_reg;
+  reg  [   AW-1:0] prod_b0_reg;
+  reg              prod_a_one_reg;
+  reg              prod_b_one_reg;
+  reg  [   AW-1:0] prod_a0_next;
+  reg  [   AW-1:0] prod_b0_next;
+  reg              prod_a_one_next;
+  reg              prod_b_one_next;
 
   wire [      5:0] table_size;
   wire [      3:0] row_size;  // 2^v, the B powers start each row
@@ -104,40 +112,62 @@ module ozp_exp_fold #(
   // T0 = 1, T1 = A, T[2^v] = B, the first of every later row T[2^v] T[t - 2^v],
   // and every other entry T1 T[t - 1].
   always @(*) begin
-    prod_a_one = 1'b0;
-    prod_b_one = 1'b0;
-    prod_a0    = entry1_addr;
-    prod_b0    = prev_addr_reg;
+    prod_a_one_next = 1'b0;
+    prod_b_one_next = 1'b0;
+    prod_a0_next    = entry1_addr;
+    prod_b0_next    = prev_addr_reg;
     case (step_reg)
       F_TABLE: begin
         if (entry_reg == 6'd0) begin
-          prod_a_one = 1'b1;
-          prod_b_one = 1'b1;
+          prod_a_one_next = 1'b1;
+          prod_b_one_next = 1'b1;
         end else if (entry_reg == 6'd1) begin
-          prod_a0    = A_VAL;
-          prod_b_one = 1'b1;
+          prod_a0_next    = A_VAL;
+          prod_b_one_next = 1'b1;
         end else if (multi && (column == 4'd0) && (entry_reg == {2'd0, row_size})) begin
-          prod_a0    = B_VAL;
-          prod_b_one = 1'b1;
+          prod_a0_next    = B_VAL;
+          prod_b_one_next = 1'b1;
         end else if (multi && (column == 4'd0)) begin
-          prod_a0 = {table_bank, row_words};
-          prod_b0 = {table_bank, entry_addr_reg[BW-1:0] - row_words};
+          prod_a0_next = {table_bank, row_words};
+          prod_b0_next = {table_bank, entry_addr_reg[BW-1:0] - row_words};
         end
       end
       F_WINDOW: begin
-        prod_b0    = ACC;
-        prod_b_one = first_reg;
+        prod_b0_next    = ACC;
+        prod_b_one_next = first_reg;
       end
       F_SQUARE: begin
-        prod_a0 = ACC;
-        prod_b0 = ACC;
+        prod_a0_next = ACC;
+        prod_b0_next = ACC;
       end
       default: begin
-        prod_a0 = A_VAL;
-        prod_b0 = B_VAL;
+        prod_a0_next = A_VAL;
+        prod_b0_next = B_VAL;
       end
     endcase
   end
+
+  // The operands are registered to keep the table arithmetic off the command
+  // path. They follow the program state one cycle late, and the commands that
+  // read them come at least three cycles after the state moves.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prod_a0_reg    <= A_VAL;
+      prod_b0_reg    <= B_VAL;
+      prod_a_one_reg <= 1'b0;
+      prod_b_one_reg <= 1'b0;
+    end else begin
+      prod_a0_reg    <= prod_a0_next;
+      prod_b0_reg    <= prod_b0_next;
+      prod_a_one_reg <= prod_a_one_next;
+      prod_b_one_reg <= prod_b_one_next;
+    end
+  end
+
+  assign prod_a0    = prod_a0_reg;
+  assign prod_b0    = prod_b0_reg;
+  assign prod_a_one = prod_a_one_reg;
+  assign prod_b_one = prod_b_one_reg;
 
   // FOLD TARGET
   always @(*) begin

@@ -1,11 +1,10 @@
 // Descriptor fields, job parameters and request lists of one context's job.
 `include "ozp_defs.vh"
 
-module ozp_exp_job #(
-    parameter [`OZP_CTX_W-1:0] CTX = 2'd0
-) (
-    input wire clk,
-    input wire rst_n,
+module ozp_exp_job (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [`OZP_CTX_W-1:0] ctx,
 
     // DESCRIPTOR
     input  wire                   capture,
@@ -190,9 +189,8 @@ module ozp_exp_job #(
   assign odd_q      = q_odd_reg;
 
   // DESCRIPTOR, LOAD AND CHECK LISTS
-  ozp_exp_args #(
-      .CTX(CTX)
-  ) u_args (
+  ozp_exp_args u_args (
+      .ctx           (ctx),
       .opcode        (opcode_reg),
       .flags         (flags_reg),
       .window_field  (window_field_reg),

@@ -2,11 +2,11 @@
 `include "ozp_defs.vh"
 
 module ozp_exp_prog #(
-    parameter [`OZP_CTX_W-1:0] CTX = 2'd0,
     parameter POS_W = 12
 ) (
     input wire                   clk,
     input wire                   rst_n,
+    input wire [ `OZP_CTX_W-1:0] ctx,
     input wire                   start,      // slot granted, chain begins
     input wire                   active,     // job is issuing its chain
     input wire                   stop,
@@ -67,6 +67,8 @@ module ozp_exp_prog #(
 
   localparam BW = `OZP_BANK_AW;
   localparam SW = `OZP_SADDR_W;
+  localparam CW = `OZP_CTX_W;
+  localparam [CW-1:0] CTX_MARK = {CW{1'b1}};  // stands for the context number in cmd_image
 
   // CHAIN PHASES
   localparam CP_START = 5'd0;
@@ -112,15 +114,15 @@ module ozp_exp_prog #(
   localparam [2:0] K_VERIFY = 3'd7;  // K_MODEXP with T0 given and no conversion
 
   // STORE ADDRESSES
-  wire [SW-1:0] a_mod = {CTX, mod_addr};
-  wire [SW-1:0] a_np = {CTX, np_addr};
-  wire [SW-1:0] a_seed = {CTX, seed_addr};
-  wire [SW-1:0] a_rsq = {CTX, rsq_addr};
-  wire [SW-1:0] a_base = {CTX, base_addr};
-  wire [SW-1:0] a_base_b = {CTX, base_b_addr};
-  wire [SW-1:0] a_conv = {CTX, conv_addr};
-  wire [SW-1:0] a_entry0 = {CTX, table_bank, {BW{1'b0}}};
-  wire [SW-1:0] a_entry1 = {CTX, table_bank, 4'd0, len};
+  wire [SW-1:0] a_mod = {CTX_MARK, mod_addr};
+  wire [SW-1:0] a_np = {CTX_MARK, np_addr};
+  wire [SW-1:0] a_seed = {CTX_MARK, seed_addr};
+  wire [SW-1:0] a_rsq = {CTX_MARK, rsq_addr};
+  wire [SW-1:0] a_base = {CTX_MARK, base_addr};
+  wire [SW-1:0] a_base_b = {CTX_MARK, base_b_addr};
+  wire [SW-1:0] a_conv = {CTX_MARK, conv_addr};
+  wire [SW-1:0] a_entry0 = {CTX_MARK, table_bank, {BW{1'b0}}};
+  wire [SW-1:0] a_entry1 = {CTX_MARK, table_bank, 4'd0, len};
   wire windowed = (kind == K_MODEXP) | (kind == K_HALF) | (kind == K_MULTI) | (kind == K_FOLDW) |
       (kind == K_VERIFY);
   wire multi = joint;
@@ -139,10 +141,13 @@ module ozp_exp_prog #(
   reg [1:0] row_reg;
   reg [1:0] column_reg;
   reg [POS_W-1:0] mult_left_reg;
+  reg top_zero_reg;  // top_index is zero, held from the start of the chain
+  reg mult_one_reg;  // mult_left_reg is one
 
   // WINDOW FETCH AND QUEUE STATE
   reg [1:0] fetch_state_reg;
   reg [POS_W:0] fetch_left_reg;
+  reg fetch_none_reg;  // fetch_left_reg is zero
   reg [POS_W-1:0] fetch_pos_reg;
   reg fetch_y_reg;  // MULTIEXP: X window held, Y window next
   reg [1:0] x_part_reg;
@@ -169,6 +174,13 @@ module ozp_exp_prog #(
   reg [`OZP_MAX_WIN-1:0] window_value;
   reg [`OZP_MAX_WIN-1:0] masked_bits;
   reg [BW:0] entry_addr;
+  reg [`OZP_ACMD_W-1:0] cmd_image;
+  reg [CW-1:0] ctx_copy_reg;
+  reg [SW-1:0] a_field;
+  reg [SW-1:0] b_field;
+  reg [SW-1:0] dst_field;
+  wire [SW-1:0] ctx_fill;
+  reg ctx_odd;
   reg [1:0] a_src;
   reg [1:0] b_src;
   reg [SW-1:0] a_addr;
@@ -229,7 +241,7 @@ module ozp_exp_prog #(
   end
 
   assign queue_push = win_rsp & ~(multi & ~fetch_y_reg);
-  assign head_addr  = {CTX, queue0_reg};
+  assign head_addr  = {CTX_MARK, queue0_reg};
 
   // CHAIN COMMANDS
   always @(*) begin
@@ -297,13 +309,13 @@ module ozp_exp_prog #(
         a_addr   = a_entry1;
         b_addr   = a_entry1;
         dst_en   = 1'b1;
-        dst_addr = {CTX, table_bank, entry_word_reg};
+        dst_addr = {CTX_MARK, table_bank, entry_word_reg};
         fence    = 1'b1;
       end
       CP_TI: begin
         a_src    = `OZP_ASRC_KEEP;
         dst_en   = 1'b1;
-        dst_addr = {CTX, table_bank, entry_word_reg};
+        dst_addr = {CTX_MARK, table_bank, entry_word_reg};
       end
       CP_FIRST: begin
         a_src        = `OZP_ASRC_STORE;
@@ -323,8 +335,7 @@ module ozp_exp_prog #(
         end
 
         // the CRT verification keeps its last product in the Montgomery domain
-        if ((kind == K_VERIFY) && (square_left_reg == 3'd0) &&
-            (mult_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1})) begin
+        if ((kind == K_VERIFY) && (square_left_reg == 3'd0) && mult_one_reg) begin
           dst_en   = 1'b1;
           dst_addr = a_conv;
           last     = 1'b1;
@@ -337,7 +348,7 @@ module ozp_exp_prog #(
         dst_en   = 1'b1;
         dst_addr = a_conv;
         last     = 1'b1;
-        if (top_index == {POS_W{1'b0}}) begin
+        if (top_zero_reg) begin
           b_src        = `OZP_BSRC_STAGE;
           b_addr       = head_addr;
           fence        = 1'b1;
@@ -364,53 +375,53 @@ module ozp_exp_prog #(
         b_src    = `OZP_BSRC_STAGE;
         b_addr   = a_base_b;
         dst_en   = 1'b1;
-        dst_addr = {CTX, table_bank, row_step};
+        dst_addr = {CTX_MARK, table_bank, row_step};
       end
       CP_MA2, CP_MB2: begin
         a_src = `OZP_ASRC_STORE;
         b_src = `OZP_BSRC_STAGE;
-        a_addr = (phase_reg == CP_MA2) ? a_entry1 : {CTX, table_bank, len_4};
+        a_addr = (phase_reg == CP_MA2) ? a_entry1 : {CTX_MARK, table_bank, len_4};
         b_addr = a_addr;
         dst_en = 1'b1;
-        dst_addr = (phase_reg == CP_MA2) ? {CTX, table_bank, len_2} :
-            {CTX, table_bank, len_4 + len_4};
+        dst_addr = (phase_reg == CP_MA2) ? {CTX_MARK, table_bank, len_2} :
+            {CTX_MARK, table_bank, len_4 + len_4};
         fence = 1'b1;
       end
       CP_MA3, CP_MB3: begin
         a_src = `OZP_ASRC_KEEP;
         dst_en = 1'b1;
-        dst_addr = (phase_reg == CP_MA3) ? {CTX, table_bank, len_2 + len_1} :
-            {CTX, table_bank, len_4 + len_4 + len_4};
+        dst_addr = (phase_reg == CP_MA3) ? {CTX_MARK, table_bank, len_2 + len_1} :
+            {CTX_MARK, table_bank, len_4 + len_4 + len_4};
       end
       CP_MX0: begin
         a_src    = `OZP_ASRC_STORE;
         b_src    = `OZP_BSRC_STAGE;
         a_addr   = a_entry1;
-        b_addr   = {CTX, table_bank, row_word_reg};
+        b_addr   = {CTX_MARK, table_bank, row_word_reg};
         dst_en   = 1'b1;
-        dst_addr = {CTX, table_bank, row_word_reg + len_1};
+        dst_addr = {CTX_MARK, table_bank, row_word_reg + len_1};
         fence    = 1'b1;
       end
       CP_MXI: begin
         a_src    = `OZP_ASRC_KEEP;
         dst_en   = 1'b1;
-        dst_addr = {CTX, table_bank, entry_word_reg};
+        dst_addr = {CTX_MARK, table_bank, entry_word_reg};
       end
       CP_P0: begin
         a_src    = prod_a_one ? `OZP_ASRC_ONE : `OZP_ASRC_STORE;
         b_src    = prod_b_one ? `OZP_BSRC_ONE : `OZP_BSRC_STAGE;
-        a_addr   = {CTX, prod_a0};
-        b_addr   = {CTX, prod_b0};
+        a_addr   = {CTX_MARK, prod_a0};
+        b_addr   = {CTX_MARK, prod_b0};
         dst_en   = 1'b1;
-        dst_addr = {CTX, prod_d0};
+        dst_addr = {CTX_MARK, prod_d0};
         plain    = prod_plain;
         last     = ~prod_two & ~prod_mid;
       end
       CP_PM: begin
         a_src    = `OZP_ASRC_STORE;
-        a_addr   = {CTX, prod_a_mid};
+        a_addr   = {CTX_MARK, prod_a_mid};
         dst_en   = 1'b1;
-        dst_addr = {CTX, prod_d_mid};
+        dst_addr = {CTX_MARK, prod_d_mid};
         plain    = prod_plain;
         last     = ~prod_two;
       end
@@ -418,9 +429,9 @@ module ozp_exp_prog #(
         a_src        = `OZP_ASRC_STORE;
         b_src        = prod_b_one ? `OZP_BSRC_ONE : `OZP_BSRC_STAGE;
         a_addr       = head_addr;
-        b_addr       = {CTX, prod_b0};
+        b_addr       = {CTX_MARK, prod_b0};
         dst_en       = 1'b1;
-        dst_addr     = {CTX, prod_d0};
+        dst_addr     = {CTX_MARK, prod_d0};
         plain        = 1'b1;
         last         = 1'b1;
         needs_window = 1'b1;
@@ -428,10 +439,10 @@ module ozp_exp_prog #(
       CP_P1: begin
         a_src    = `OZP_ASRC_STORE;
         b_src    = `OZP_BSRC_STAGE;
-        a_addr   = {CTX, prod_a1};
-        b_addr   = {CTX, prod_b1};
+        a_addr   = {CTX_MARK, prod_a1};
+        b_addr   = {CTX_MARK, prod_b1};
         dst_en   = 1'b1;
-        dst_addr = {CTX, prod_d1};
+        dst_addr = {CTX_MARK, prod_d1};
         plain    = prod_plain;
         last     = 1'b1;
       end
@@ -440,24 +451,54 @@ module ozp_exp_prog #(
       end
     endcase
 
-    cmd_data = {`OZP_ACMD_W{1'b0}};
+    cmd_image = {`OZP_ACMD_W{1'b0}};
     if (phase_reg == CP_START) begin
-      cmd_data[`OZP_AC_CTX]     = CTX;
-      cmd_data[`OZP_AC_MODADDR] = a_mod;
-      cmd_data[`OZP_AC_NPADDR]  = a_np;
-      cmd_data[`OZP_AC_LEN]     = len;
+      cmd_image[`OZP_AC_CTX]     = CTX_MARK;
+      cmd_image[`OZP_AC_MODADDR] = a_mod;
+      cmd_image[`OZP_AC_NPADDR]  = a_np;
+      cmd_image[`OZP_AC_LEN]     = len;
     end else begin
-      cmd_data[`OZP_AC_TYPE]    = 1'b1;
-      cmd_data[`OZP_AC_ASRC]    = a_src;
-      cmd_data[`OZP_AC_BSRC]    = b_src;
-      cmd_data[`OZP_AC_AADDR]   = a_addr;
-      cmd_data[`OZP_AC_BADDR]   = b_addr;
-      cmd_data[`OZP_AC_DSTADDR] = dst_addr;
-      cmd_data[`OZP_AC_DSTEN]   = dst_en;
-      cmd_data[`OZP_AC_PLAIN]   = plain;
-      cmd_data[`OZP_AC_LAST]    = last;
-      cmd_data[`OZP_AC_FENCE]   = fence;
-      cmd_data[`OZP_AC_CHECK]   = ^cmd_data[`OZP_AC_CHECK-1:0] ^ mark;
+      cmd_image[`OZP_AC_TYPE]    = 1'b1;
+      cmd_image[`OZP_AC_ASRC]    = a_src;
+      cmd_image[`OZP_AC_BSRC]    = b_src;
+      cmd_image[`OZP_AC_AADDR]   = a_addr;
+      cmd_image[`OZP_AC_BADDR]   = b_addr;
+      cmd_image[`OZP_AC_DSTADDR] = dst_addr;
+      cmd_image[`OZP_AC_DSTEN]   = dst_en;
+      cmd_image[`OZP_AC_PLAIN]   = plain;
+      cmd_image[`OZP_AC_LAST]    = last;
+      cmd_image[`OZP_AC_FENCE]   = fence;
+      cmd_image[`OZP_AC_CHECK]   = ^cmd_image[`OZP_AC_CHECK-1:0] ^ mark;
+    end
+  end
+
+  // CONTEXT NUMBER
+  // The command is built with ones in the context bits of every address it
+  // carries, and those bits cancel in its parity. The ctx port fills them in,
+  // and the parity takes the context number's share from a registered copy,
+  // so that the port has no path through the parity tree to cmd_data. The copy
+  // is reloaded every cycle, and a flip of it can only mark a good command.
+  assign ctx_fill = {ctx, {(SW - CW) {1'b1}}};
+
+  always @(posedge clk) begin
+    ctx_copy_reg <= ctx;
+  end
+
+  always @(*) begin
+    cmd_data  = cmd_image;
+    a_field   = cmd_image[`OZP_AC_AADDR];
+    b_field   = cmd_image[`OZP_AC_BADDR];
+    dst_field = cmd_image[`OZP_AC_DSTADDR];
+    ctx_odd   = a_field[SW-1] ^ b_field[SW-1] ^ dst_field[SW-1];
+    if (cmd_image[`OZP_AC_TYPE]) begin
+      cmd_data[`OZP_AC_AADDR]   = a_field & ctx_fill;
+      cmd_data[`OZP_AC_BADDR]   = b_field & ctx_fill;
+      cmd_data[`OZP_AC_DSTADDR] = dst_field & ctx_fill;
+      cmd_data[`OZP_AC_CHECK]   = cmd_image[`OZP_AC_CHECK] ^ (ctx_odd & (^ctx_copy_reg));
+    end else begin
+      cmd_data[`OZP_AC_CTX]     = ctx;
+      cmd_data[`OZP_AC_MODADDR] = cmd_image[`OZP_AC_MODADDR] & ctx_fill;
+      cmd_data[`OZP_AC_NPADDR]  = cmd_image[`OZP_AC_NPADDR] & ctx_fill;
     end
   end
 
@@ -472,9 +513,9 @@ module ozp_exp_prog #(
   // finds the queue empty with no window left to fetch is sent at once,
   // marked, because waiting would leave the fault to the watchdog.
   assign starved = needs_window & (queue_count_reg == 2'd0) &
-      (fetch_left_reg == {(POS_W + 1) {1'b0}}) & (fetch_state_reg == WF_IDLE);
+      fetch_none_reg & (fetch_state_reg == WF_IDLE);
   assign conv_left = (phase_reg == CP_CONV) &
-      ((queue_count_reg != {1'b0, needs_window}) | (fetch_left_reg != {(POS_W + 1) {1'b0}}) |
+      ((queue_count_reg != {1'b0, needs_window}) | ~fetch_none_reg |
        (fetch_state_reg != WF_IDLE));
   assign head_bad = needs_window & (queue0_reg != queue0_copy_reg);
   assign mark = window_bad_reg | chain_bad_reg | chain_bad | starved | conv_left | head_bad;
@@ -520,7 +561,7 @@ module ozp_exp_prog #(
       K_FOLDW:  after_rsq = CP_FW;
       default:  after_rsq = CP_END;
     endcase
-    after_table = (top_index == {POS_W{1'b0}}) ? CP_CONV : CP_FIRST;
+    after_table = top_zero_reg ? CP_CONV : CP_FIRST;
   end
 
   // CHAIN PROGRAM
@@ -532,6 +573,8 @@ module ozp_exp_prog #(
       entry_word_reg  <= {BW{1'b0}};
       square_left_reg <= 3'd0;
       mult_left_reg   <= {POS_W{1'b0}};
+      top_zero_reg    <= 1'b0;
+      mult_one_reg    <= 1'b0;
       row_word_reg    <= {BW{1'b0}};
       row_reg         <= 2'd1;
       column_reg      <= 2'd2;
@@ -543,6 +586,8 @@ module ozp_exp_prog #(
       entry_reg      <= 5'd2;
       entry_word_reg <= {3'd0, len, 1'b0};
       mult_left_reg  <= top_index;
+      top_zero_reg   <= (top_index == {POS_W{1'b0}});
+      mult_one_reg   <= (top_index == {{(POS_W - 1) {1'b0}}, 1'b1});
     end else if (cmd_fire) begin
       case (phase_reg)
         CP_START: begin
@@ -583,6 +628,7 @@ module ozp_exp_prog #(
           end else begin
             square_left_reg <= window;
             mult_left_reg   <= mult_left_reg - 1'b1;
+            mult_one_reg    <= (mult_left_reg == {{(POS_W - 2) {1'b0}}, 2'd2});
             if (mult_left_reg == {{(POS_W - 1) {1'b0}}, 1'b1}) begin
               phase_reg <= (kind == K_VERIFY) ? CP_END : CP_CONV;
             end
@@ -627,6 +673,7 @@ module ozp_exp_prog #(
     if (!rst_n) begin
       fetch_state_reg   <= WF_IDLE;
       fetch_left_reg    <= {(POS_W + 1) {1'b0}};
+      fetch_none_reg    <= 1'b1;
       fetch_pos_reg     <= {POS_W{1'b0}};
       fetch_y_reg       <= 1'b0;
       x_part_reg        <= 2'd0;
@@ -644,6 +691,7 @@ module ozp_exp_prog #(
         x_part_parity_reg <= 1'b0;
         window_bad_reg    <= 1'b0;
         fetch_left_reg    <= windowed ? {1'b0, top_index} + 1'b1 : {(POS_W + 1) {1'b0}};
+        fetch_none_reg    <= ~windowed;
         fetch_pos_reg     <= top_pos;
         queue_count_reg   <= 2'd0;
       end else begin
@@ -670,6 +718,7 @@ module ozp_exp_prog #(
               fetch_y_reg     <= 1'b0;
               fetch_state_reg <= WF_IDLE;
               fetch_left_reg  <= fetch_left_reg - 1'b1;
+              fetch_none_reg  <= (fetch_left_reg == {{POS_W{1'b0}}, 1'b1});
               fetch_pos_reg   <= fetch_pos_reg - {{(POS_W - `OZP_WIN_W) {1'b0}}, window};
             end
           end

@@ -155,6 +155,8 @@ module ozp_exp_seq (
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_ctx
+      localparam [CW-1:0] CTX = c;
+
       wire [   `OZP_AXI_AW-1:0] ld_haddr;
       wire [               9:0] ld_bytes;
       wire [            SA-1:0] ld_dst;
@@ -178,11 +180,11 @@ module ozp_exp_seq (
       assign alu_req_data[c*ALU_W+:ALU_W] = {alu_op, alu_len, alu_arg, alu_x, alu_y, alu_m, alu_dst};
 
       ozp_exp_ctx #(
-          .CTX  (c),
           .POS_W(POS_W)
       ) u_ctx (
           .clk          (clk),
           .rst_n        (rst_n),
+          .ctx          (CTX),
           .job_start    (ctx_start[c]),
           .job_desc     (job_desc),
           .idle         (ctx_idle[c]),

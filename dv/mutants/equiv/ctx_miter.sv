@@ -3,6 +3,7 @@
 `define CTX_PORTS \
     .clk          (clk), \
     .rst_n        (rst_n), \
+    .ctx          (2'd0), \
     .job_start    (job_start), \
     .job_desc     (job_desc), \
     .idle         (idle), \
