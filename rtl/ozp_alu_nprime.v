@@ -36,8 +36,10 @@ module ozp_alu_nprime (
   reg  [PHASE_W-1:0] phase_reg;
   reg  [ ITER_W-1:0] iter_reg;
   reg  [     WW-1:0] x_reg;
+  reg                 x_low_zero_reg;  // low half of x_reg is zero
   reg  [     WW-1:0] low_reg;
   reg  [     WW-1:0] t_reg;
+  reg                 t_borrow_reg;  // 2 - t borrows out of the low half
   reg  [     WW-1:0] u_reg;
   wire [       31:0] mul_unused_high;  // only low products are needed
   wire [     WW-1:0] product_low;
@@ -77,31 +79,42 @@ module ozp_alu_nprime (
   // ITERATION
   always @(posedge clk) begin
     if (!rst_n || wipe) begin
-      phase_reg <= {PHASE_W{1'b0}};
-      iter_reg  <= {ITER_W{1'b0}};
-      x_reg     <= {WW{1'b0}};
-      low_reg   <= {WW{1'b0}};
-      t_reg     <= {WW{1'b0}};
-      u_reg     <= {WW{1'b0}};
+      phase_reg      <= {PHASE_W{1'b0}};
+      iter_reg       <= {ITER_W{1'b0}};
+      x_reg          <= {WW{1'b0}};
+      x_low_zero_reg <= 1'b1;
+      low_reg        <= {WW{1'b0}};
+      t_reg          <= {WW{1'b0}};
+      t_borrow_reg   <= 1'b0;
+      u_reg          <= {WW{1'b0}};
     end else if (!run) begin
-      phase_reg <= {PHASE_W{1'b0}};
-      iter_reg  <= {ITER_W{1'b0}};
-      x_reg     <= m;
+      phase_reg      <= {PHASE_W{1'b0}};
+      iter_reg       <= {ITER_W{1'b0}};
+      x_reg          <= m;
+      x_low_zero_reg <= (m[31:0] == 32'd0);
     end else if (!done) begin
       phase_reg <= (phase_reg == PH_LAST) ? {PHASE_W{1'b0}} : phase_reg + 1'b1;
       case (phase_reg)
         PH_MX_LOW, PH_XU_LOW: low_reg <= mul_product[WW-1:0];
-        PH_MX_SUM: t_reg <= product_low;
-        PH_U: u_reg <= 64'd2 - t_reg;
+        // The borrow of 2 - t is taken from the low half a cycle early, so
+        // that no carry chain of PH_U is longer than 32 bits.
+        PH_MX_SUM: begin
+          t_reg        <= product_low;
+          t_borrow_reg <= (low_reg[31:0] > 32'd2);
+        end
+        PH_U: u_reg <= {~t_reg[63:32] + {31'd0, !t_borrow_reg}, 32'd2 - t_reg[31:0]};
         PH_XU_SUM: begin
-          x_reg    <= product_low;
-          iter_reg <= iter_reg + 1'b1;
+          x_reg          <= product_low;
+          x_low_zero_reg <= (low_reg[31:0] == 32'd0);
+          iter_reg       <= iter_reg + 1'b1;
         end
         default: ;
       endcase
     end
   end
 
-  assign nprime = ~x_reg + 1'b1;
+  // The negation is split at the middle, with the carry out of the low half
+  // kept beside x_reg, because n' reaches the buffer write in the same cycle.
+  assign nprime = {~x_reg[63:32] + {31'd0, x_low_zero_reg}, ~x_reg[31:0] + 32'd1};
 
 endmodule
