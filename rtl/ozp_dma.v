@@ -172,10 +172,10 @@ module ozp_dma (
 
   assign ld_drop       = ctx_drop[ld_req_ctx];
   assign ld_unit_valid = ld_req_valid && !ld_drop;
-  assign ld_req_ready  = ld_drop ? (rst_n && !ld_skip_reg) : ld_unit_ready;
+  assign ld_req_ready  = rst_n && (ld_drop ? !ld_skip_reg : ld_unit_ready);
   assign st_drop       = ctx_drop[st_req_ctx];
   assign st_unit_valid = st_req_valid && !st_drop;
-  assign st_req_ready  = st_drop ? (rst_n && !st_skip_reg) : st_unit_ready;
+  assign st_req_ready  = rst_n && (st_drop ? !st_skip_reg : st_unit_ready);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -219,6 +219,28 @@ module ozp_dma (
   assign skip_bad = (ld_skip_answer && (^ld_skip_ctx_reg != ld_skip_par_reg)) ||
       (st_skip_answer && (^st_skip_ctx_reg != st_skip_par_reg));
 
+  // RESET GATES
+  // The read and write sides give their valids and readies before the reset
+  // gate, which is applied here, so that no path from rst_n to a port of the
+  // unit runs through a hardened side and its reset buffering.
+  wire          rd_arvalid;
+  wire          rd_rready;
+  wire          rd_desc_ready;
+  wire          rd_desc_issued;
+  wire          wr_awvalid;
+  wire          wr_wvalid;
+  wire          wr_bready;
+  wire          wr_cpl_ready;
+
+  assign m_axi_arvalid  = rst_n && rd_arvalid;
+  assign m_axi_rready   = rst_n && rd_rready;
+  assign desc_req_ready = rst_n && rd_desc_ready;
+  assign desc_issued    = rst_n && rd_desc_issued;
+  assign m_axi_awvalid  = rst_n && wr_awvalid;
+  assign m_axi_wvalid   = rst_n && wr_wvalid;
+  assign m_axi_bready   = rst_n && wr_bready;
+  assign cpl_req_ready  = rst_n && wr_cpl_ready;
+
   // READ SIDE
   wire          desc_busy;
   wire          load_valid;
@@ -242,23 +264,23 @@ module ozp_dma (
   ozp_dma_rd u_rd (
       .clk            (clk),
       .rst_n          (rst_n),
-      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arvalid  (rd_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_araddr   (m_axi_araddr),
       .m_axi_arlen    (m_axi_arlen),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
+      .m_axi_rready   (rd_rready),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .desc_req_valid (desc_req_valid),
-      .desc_req_ready (desc_req_ready),
+      .desc_req_ready (rd_desc_ready),
       .desc_req_addr  (desc_req_addr),
       .desc_rsp_valid (desc_rsp_valid),
       .desc_rsp_data  (desc_rsp_data),
       .desc_rsp_err   (desc_rsp_err),
       .desc_busy      (desc_busy),
-      .desc_issued    (desc_issued),
+      .desc_issued    (rd_desc_issued),
       .ld_req_valid   (ld_unit_valid),
       .ld_req_ready   (ld_unit_ready),
       .ld_req_ctx     (ld_req_ctx),
@@ -344,20 +366,20 @@ module ozp_dma (
   ozp_dma_wr u_wr (
       .clk          (clk),
       .rst_n        (rst_n),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(wr_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (wr_wvalid),
       .m_axi_wready (m_axi_wready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bready (wr_bready),
       .m_axi_bresp  (m_axi_bresp),
       .cpl_req_valid(cpl_req_valid),
-      .cpl_req_ready(cpl_req_ready),
+      .cpl_req_ready(wr_cpl_ready),
       .cpl_req_addr (cpl_req_addr),
       .cpl_req_data (cpl_req_data),
       .cpl_rsp_valid(cpl_rsp_valid),

@@ -102,8 +102,8 @@ module ozp_dma_rd (
   wire [ LOAD_AW:0] unused_load_count;
   reg               split_active_reg;
 
-  assign ld_req_ready = rst_n && !split_active_reg && load_in_ready;
-  assign ld_fire = ld_req_valid && ld_req_ready;
+  assign ld_req_ready = !split_active_reg && load_in_ready;
+  assign ld_fire = rst_n && ld_req_valid && ld_req_ready;
   assign load_in_data = {
     ld_req_ctx,
     ld_req_dst,
@@ -153,7 +153,7 @@ module ozp_dma_rd (
   reg                   desc_wait_reg;  // accepted, AR not yet issued
   reg [`OZP_AXI_AW-1:0] desc_addr_reg;
 
-  assign desc_req_ready = rst_n && !desc_busy_reg;
+  assign desc_req_ready = !desc_busy_reg;
   assign desc_busy      = desc_busy_reg;
 
   // AR ARBITRATION
@@ -187,8 +187,8 @@ module ozp_dma_rd (
       .grant_id(unused_ar_grant_id)
   );
 
-  assign m_axi_arvalid = rst_n && ar_valid_reg;
-  assign desc_issued   = rst_n && ar_valid_reg && ar_desc_reg && m_axi_arready;
+  assign m_axi_arvalid = ar_valid_reg;
+  assign desc_issued   = ar_valid_reg && ar_desc_reg && m_axi_arready;
   assign m_axi_araddr  = ar_addr_reg;
   assign m_axi_arlen   = ar_len_reg;
 
@@ -356,8 +356,8 @@ module ozp_dma_rd (
   wire [BEAT_AW_PTR:0] beat_count;
 
   assign r_desc       = tag_desc;
-  assign m_axi_rready = rst_n && tag_valid && (tag_desc || beat_in_ready);
-  assign r_fire       = m_axi_rvalid && m_axi_rready;
+  assign m_axi_rready = tag_valid && (tag_desc || beat_in_ready);
+  assign r_fire       = rst_n && m_axi_rvalid && m_axi_rready;
   assign beat_push    = r_fire && !tag_desc;
 
   // The queue is cleared whenever it is empty so that no operand bytes stay

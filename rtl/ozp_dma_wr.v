@@ -135,8 +135,8 @@ module ozp_dma_wr (
   reg  [         1:0] finish_status;
   reg                 check_poison_reg;  // a command or realignment check failed in this store
 
-  assign st_req_ready = rst_n && (state_reg == S_IDLE);
-  assign st_fire      = st_req_valid && st_req_ready;
+  assign st_req_ready = (state_reg == S_IDLE);
+  assign st_fire      = rst_n && st_req_valid && st_req_ready;
   assign drop         = ctx_drop[ctx_reg];
   assign store_busy   = (state_reg != S_IDLE);
   assign store_ctx    = ctx_reg;
@@ -156,7 +156,7 @@ module ozp_dma_wr (
   reg                   cpl_addr_par_reg;
   reg                   cpl_bad_reg;  // the record's address or AW failed parity
 
-  assign cpl_req_ready = rst_n && !cpl_busy_reg;
+  assign cpl_req_ready = !cpl_busy_reg;
   assign cpl_busy      = cpl_busy_reg;
 
   // AW ARBITRATION
@@ -171,10 +171,13 @@ module ozp_dma_wr (
   wire [            8:0] room_4k;
   wire [            4:0] burst_cap;
   wire [            6:0] burst_beats;
+  reg                    store_first_reg;  // the store wins a tie with a completion
+  wire                   release_ready;  // first AW of a store, before its drop
+  wire                   send_ready;
   wire                   store_aw_req;
-  wire [            1:0] aw_req;
-  wire [            1:0] aw_grant;
-  wire                   unused_aw_grant_id;
+  wire                   aw_open;
+  wire                   store_wins;
+  wire                   aw_cpl;
   wire                   aw_load;
   wire                   aw_store;
   wire                   aw_fire;
@@ -183,25 +186,25 @@ module ozp_dma_wr (
   assign room_4k = 9'd256 - {1'b0, aw_addr_reg[7:0]};
   assign burst_cap = (room_4k < 9'd16) ? room_4k[4:0] : 5'd16;
   assign burst_beats = (aw_left_reg < {2'd0, burst_cap}) ? aw_left_reg : {2'd0, burst_cap};
-  assign store_aw_req = ((state_reg == S_READY) && !drop && !group_poison && (beats_reg != 7'd0)) ||
-      ((state_reg == S_SEND) && (aw_left_reg != 7'd0));
-  assign aw_req = {store_aw_req, cpl_wait_reg};
-  assign aw_load = !aw_valid_reg && (out_count_reg != ORDER_DEPTH[3:0]) && (aw_req != 2'd0);
-  assign aw_store = aw_load && aw_grant[1];
-  assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign commit = aw_store && (state_reg == S_READY);
+  assign release_ready = (state_reg == S_READY) && !group_poison && (beats_reg != 7'd0);
+  assign send_ready = (state_reg == S_SEND) && (aw_left_reg != 7'd0);
+  assign store_aw_req = (release_ready && !drop) || send_ready;
+  assign aw_open = !aw_valid_reg && (out_count_reg != ORDER_DEPTH[3:0]);
+  assign store_wins = aw_open && (!cpl_wait_reg || store_first_reg);
+  assign aw_store = store_wins && store_aw_req;
+  assign aw_cpl = aw_open && cpl_wait_reg && !(store_aw_req && store_first_reg);
+  assign aw_load = aw_store || aw_cpl;
+  assign aw_fire = rst_n && m_axi_awvalid && m_axi_awready;
+  assign commit = store_wins && release_ready && !drop;
 
-  ozp_rr_arb #(
-      .N (2),
-      .NW(1)
-  ) u_aw_arb (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req     (aw_req),
-      .advance (aw_load),
-      .grant   (aw_grant),
-      .grant_id(unused_aw_grant_id)
-  );
+  // Round robin of two, the winner goes last
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_first_reg <= 1'b0;
+    end else if (aw_load) begin
+      store_first_reg <= aw_cpl;
+    end
+  end
 
   reg                    aw_par_reg;
   wire [`OZP_AXI_AW-1:0] aw_addr_new;
@@ -209,9 +212,9 @@ module ozp_dma_wr (
   wire                   aw_last_new;
   wire                   aw_bad;
 
-  assign aw_addr_new = aw_grant[0] ? cpl_addr_reg : {aw_addr_reg, 4'h0};
-  assign aw_len_new  = aw_grant[0] ? 8'd0 : {1'b0, burst_beats - 7'd1};
-  assign aw_last_new = !aw_grant[0] && (aw_left_reg == burst_beats);
+  assign aw_addr_new = aw_cpl ? cpl_addr_reg : {aw_addr_reg, 4'h0};
+  assign aw_len_new  = aw_cpl ? 8'd0 : {1'b0, burst_beats - 7'd1};
+  assign aw_last_new = !aw_cpl && (aw_left_reg == burst_beats);
   assign aw_bad      = aw_valid_reg && (^{aw_addr_out_reg, aw_len_reg, aw_cpl_reg, aw_last_reg} != aw_par_reg);
 
   always @(posedge clk) begin
@@ -224,17 +227,17 @@ module ozp_dma_wr (
       aw_par_reg      <= 1'b0;
     end else if (aw_load) begin
       aw_valid_reg    <= 1'b1;
-      aw_cpl_reg      <= aw_grant[0];
+      aw_cpl_reg      <= aw_cpl;
       aw_addr_out_reg <= aw_addr_new;
       aw_len_reg      <= aw_len_new;
       aw_last_reg     <= aw_last_new;
-      aw_par_reg      <= ^{aw_addr_new, aw_len_new, aw_grant[0], aw_last_new};
+      aw_par_reg      <= ^{aw_addr_new, aw_len_new, aw_cpl, aw_last_new};
     end else if (m_axi_awready) begin
       aw_valid_reg <= 1'b0;
     end
   end
 
-  assign m_axi_awvalid = rst_n && aw_valid_reg;
+  assign m_axi_awvalid = aw_valid_reg;
   assign m_axi_awaddr  = aw_addr_out_reg;
   assign m_axi_awlen   = aw_len_reg;
 
@@ -287,7 +290,7 @@ module ozp_dma_wr (
       .count    (unused_bq_count)
   );
 
-  assign m_axi_bready = rst_n && bq_valid;
+  assign m_axi_bready = bq_valid;
   assign b_fire       = m_axi_bvalid && bq_valid;
 
   always @(posedge clk) begin
@@ -410,7 +413,7 @@ module ozp_dma_wr (
   // which covers a beat formed in the cycle of a flip further up.
   assign w_bad = w_valid_reg && ((w_data_par != w_par_reg) || (^w_strb_reg != w_strb_par_reg));
 
-  assign m_axi_wvalid = rst_n && w_valid_reg;
+  assign m_axi_wvalid = w_valid_reg;
   assign m_axi_wdata  = w_data_reg;
   assign m_axi_wstrb  = w_strb_reg & {SW{!w_bad && (w_cpl_reg ? !cpl_bad_reg : !check_poison_reg)}};
   assign m_axi_wlast  = w_last_reg;
@@ -790,7 +793,7 @@ module ozp_dma_wr (
         cpl_addr_par_reg <= ^cpl_req_addr;
         cpl_bad_reg      <= 1'b0;
       end else begin
-        if (aw_load && aw_grant[0]) begin
+        if (aw_cpl) begin
           cpl_wait_reg <= 1'b0;
         end
         if (cpl_addr_bad || (aw_bad && aw_cpl_reg) || (w_bad && w_cpl_reg)) begin
@@ -826,13 +829,16 @@ module ozp_dma_wr (
 
   // RELEASE AND BURST PULSES
   // A burst is counted as its AW is loaded, so that its watchdog allowance also
-  // covers the wait for AWREADY.
+  // covers the wait for AWREADY. Each context's own ctx_drop bit enters at the
+  // last gate, because it arrives late from the fault manager and the pulses
+  // leave the unit.
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_ctx
       localparam [CW-1:0] CTX_ID = c;
-      assign st_released[c] = commit && (ctx_reg == CTX_ID);
-      assign aw_burst[c]    = aw_store && (ctx_reg == CTX_ID);
+      wire store_here = store_wins && (ctx_reg == CTX_ID);
+      assign st_released[c] = store_here && release_ready && !ctx_drop[c];
+      assign aw_burst[c]    = store_here && ((release_ready && !ctx_drop[c]) || send_ready);
       assign res_err[c]     = res_err_reg && (ctx_reg == CTX_ID);
       assign stage_ded[c]   = stage_ded_reg && (ctx_reg == CTX_ID);
     end

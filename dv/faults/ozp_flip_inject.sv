@@ -693,7 +693,7 @@ module ozp_flip_inject #(
   `OZP_DMA(106, u_wr.res_valid_reg)
   `OZP_DMA(107, u_wr.res_err_reg)
   `OZP_DMA(108, u_wr.stage_ded_reg)
-  `OZP_DMA(109, u_wr.u_aw_arb.above_reg)
+  `OZP_DMA(109, u_wr.store_first_reg)
   `OZP_DMA(110, u_wr.u_w_order.wr_ptr_reg)
   `OZP_DMA(111, u_wr.u_w_order.rd_ptr_reg)
   `OZP_DMA(112, u_wr.u_w_order.count_reg)
