@@ -15,6 +15,12 @@ export VERILOG_TOP_PARAMS = NUM_PE 2
 export BLOCKS = ozp_mul64
 endif
 
+# The DMA's read and write sides are hardened first, because the whole unit
+# is over 50,000 cells. The unpacker stays at the top beside the beat queue.
+ifeq ($(UNIT),ozp_dma)
+export BLOCKS = ozp_dma_rd ozp_dma_wr
+endif
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
