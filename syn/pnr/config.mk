@@ -23,6 +23,12 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_DIR)/cts_repair.tcl
 endif
 
+# The DMA's read and write sides are hardened first, because the whole unit
+# is over 50,000 cells. The unpacker stays at the top beside the beat queue.
+ifeq ($(UNIT),ozp_dma)
+export BLOCKS = ozp_dma_rd ozp_dma_wr
+endif
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
