@@ -5,14 +5,52 @@ export DESIGN_NAME = $(UNIT)
 PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 PNR_DIR     := $(PROJECT_DIR)/syn/pnr
 
-export VERILOG_FILES        = $(sort $(wildcard $(PROJECT_DIR)/rtl/*.v))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
 export SDC_FILE             = $(PNR_DIR)/constraint.sdc
 
-# The array runs at two elements, with its multipliers hardened first.
+# HARDENED BLOCKS
+# A block is laid out as a design of its own under its parent's nickname
+# (DESIGN_NICKNAME), and its parent reads it as a macro through the flow's
+# BLOCKS. The parent's synthesis leaves out the block's source, so that its
+# instances bind to the block's Liberty cell, and drops their parameter
+# overrides, which Yosys refuses on a Liberty cell. Each block is therefore
+# given exactly the parameters of its instances here.
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# The array runs at two elements. Its multipliers (five per element) and its
+# two chain slots are hardened first, which leaves the elements' own logic,
+# the wrap FIFO and the array glue to the array's run.
+ARRAY_PE = 2
 ifeq ($(UNIT),ozp_mont_array)
-export VERILOG_TOP_PARAMS = NUM_PE 2
-export BLOCKS = ozp_mul64
+export VERILOG_TOP_PARAMS = NUM_PE $(ARRAY_PE)
+export BLOCKS             = ozp_mul64 ozp_mul64_low ozp_mont_slot
+export CORE_UTILIZATION   = 50
+endif
+
+export VERILOG_FILES = $(filter-out $(foreach block,$(BLOCKS),$(PROJECT_DIR)/rtl/$(block).v), \
+                         $(sort $(wildcard $(PROJECT_DIR)/rtl/*.v)))
+
+# A parent's ring on M6 and M7 needs 2 um between core and die
+ifneq ($(BLOCKS),)
+export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
+export PDN_TCL          = $(PNR_DIR)/pdn_top.tcl
+export CORE_MARGIN      = 2
+endif
+
+# A block's grid and routing stop at M5, so that its parent's M6 straps can
+# cross it and reach its M5 power pins.
+ifneq ($(DESIGN_NICKNAME),$(DESIGN_NAME))
+export PDN_TCL           = $(PNR_DIR)/pdn_block.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# The slot's RAMs cover M1 to M4, so its signals need M6 to cross them. It
+# takes the platform's grid, whose power pins are on M6, and its parent
+# reaches them from M7.
+ifeq ($(DESIGN_NICKNAME),ozp_mont_array_ozp_mont_slot)
+export VERILOG_TOP_PARAMS = NUM_PE $(ARRAY_PE) PE_W 1 PRM_W 75
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+export MAX_ROUTING_LAYER  = M6
 endif
 
 # SYNTHESIS
