@@ -30,11 +30,14 @@ endif
 export VERILOG_FILES = $(filter-out $(foreach block,$(BLOCKS),$(PROJECT_DIR)/rtl/$(block).v), \
                          $(sort $(wildcard $(PROJECT_DIR)/rtl/*.v)))
 
-# A parent's ring on M6 and M7 needs 2 um between core and die
+# A parent's ring on M6 and M7 needs 2 um between core and die. Its macros
+# keep 4 um apart, because the grid cannot repair the M2 rails in a narrower
+# channel between two of them.
 ifneq ($(BLOCKS),)
 export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
 export PDN_TCL          = $(PNR_DIR)/pdn_top.tcl
 export CORE_MARGIN      = 2
+export MACRO_PLACE_HALO = 4 4
 endif
 
 # A block's grid and routing stop at M5, so that its parent's M6 straps can
@@ -72,7 +75,7 @@ RAM_LIBS   = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib
 export ADDITIONAL_LEFS += $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS += $(RAM_LIBS)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
