@@ -27,6 +27,18 @@ export BLOCKS             = ozp_mul64 ozp_mul64_low ozp_mont_slot
 export CORE_UTILIZATION   = 50
 endif
 
+# The DMA's read and write sides are hardened first, because the whole unit
+# is over 50,000 cells. The unpacker stays at the top beside the beat queue.
+ifeq ($(UNIT),ozp_dma)
+export BLOCKS = ozp_dma_rd ozp_dma_wr
+endif
+
+# The sequencer's four job contexts are one block, laid out once and placed
+# four times, with the context number on a port.
+ifeq ($(UNIT),ozp_exp_seq)
+export BLOCKS = ozp_exp_ctx
+endif
+
 export VERILOG_FILES = $(filter-out $(foreach block,$(BLOCKS),$(PROJECT_DIR)/rtl/$(block).v), \
                          $(sort $(wildcard $(PROJECT_DIR)/rtl/*.v)))
 
@@ -56,18 +68,36 @@ export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-
 export MAX_ROUTING_LAYER  = M6
 endif
 
-# The ring manager has about 3,900 ports, more than two tracks apart fit
-# around its core, so its pins may sit on every track.
-ifeq ($(UNIT),ozp_ring_mgr)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(PNR_DIR)/cts_repair.tcl
+# The wide halo leaves channels for the wires between the four contexts
+ifeq ($(UNIT),ozp_exp_seq)
+export MACRO_PLACE_HALO = 10 10
 endif
 
-# The DMA's read and write sides are hardened first, because the whole unit
-# is over 50,000 cells. The unpacker stays at the top beside the beat queue.
-ifeq ($(UNIT),ozp_dma)
-export BLOCKS = ozp_dma_rd ozp_dma_wr
+ifeq ($(DESIGN_NICKNAME),ozp_exp_seq_ozp_exp_ctx)
+export PDN_TCL          = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export CORE_UTILIZATION = 35
+endif
+
+# An input that loads a register directly needs about 130 ps of hold padding
+# at the fast corner, because the SDC times the ports from the ideal clock and
+# the clock tree adds that much inside. The context block has about 1,100 of
+# them, and its parent carries the descriptor to all four blocks. One repair
+# call inserts at most a fifth of the design's cell count in buffers, so the
+# clock tree step repairs hold to -90 ps and the global route repair, at zero
+# margin, does the rest.
+ifneq ($(filter ozp_exp_seq ozp_exp_ctx,$(UNIT)),)
+ifneq ($(filter do-4_1_cts,$(MAKECMDGOALS)),)
+export HOLD_SLACK_MARGIN = -90
+endif
+endif
+
+# The ring manager has about 3,900 ports, more than fit two tracks apart
+# around its core, so its pins may sit on every track. Its hold repair after
+# the clock tree runs from cts_repair.tcl with a higher buffer cap.
+ifeq ($(UNIT),ozp_ring_mgr)
+export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_DIR)/cts_repair.tcl
 endif
 
 # SYNTHESIS
