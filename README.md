@@ -119,8 +119,8 @@ g++, ccache and OpenSSL's libcrypto headers (Debian `libssl-dev`).
 | `make synth SYNTH_PARAMS="NUM_PE=2"` | the same with parameter overrides, here the two-element array, which synthesizes in about half the time |
 | `make synth-unit UNIT=<module>` | the same for one unit |
 | `make faults FAULTS_SET=control` | 2,000 flips of seed kestrel into the sequencer, the DMA's command and realignment state, the ring manager and the fault manager (outside CI), with stray writes and changed or lost completions counted as escapes, printed apart from the requirement's figure |
-| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/constraint.sdc`), then `syn/pnr/check_reports.py`, which fails on an unrouted net, a router DRC violation, or negative setup or hold slack at the WC or BC corner |
-| `make pnr` | every unit of `ozp_pka` in turn, the array at `NUM_PE` 2 with `ozp_mul64` hardened first through the flow's `BLOCKS` |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/constraint.sdc`), its hardened blocks first, then `syn/pnr/check_reports.py` on every block and on the unit, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at the WC or BC corner, or a corner with no constrained path |
+| `make pnr` | every unit of `ozp_pka` in turn, with every core (`PNR_THREADS`); the array runs at `NUM_PE` 2 from the same config (see Layout below) |
 | `make gate` | the `NUM_PE` 2 netlist in Icarus with the ASAP7 cell models, started from X: every control output must be known after reset, then a MODEXP and a CRT job are checked against the model and OpenSSL (outside CI, about an hour) |
 
 Set `COVERAGE=0` for plain models, which build faster. Verilator builds use
@@ -152,10 +152,11 @@ Proofs in `make formal`:
 
 ## Measured results
 
-Figures from this machine. The `.ci/run` rows are from 175d8c5, and the other
+Figures from this machine. The `.ci/run` rows are from 3e52176, and the other
 rows from 1318837 unless a row says otherwise. Between the two, the DMA's
 watchdog pause and quiet limit changed, which alters timing only while a
-transfer waits on the bus, and tests were added. Each figure names
+transfer waits on the bus, tests were added, and paths were shortened for
+synthesis and layout without moving a cycle figure that the tests print. Each figure names
 the make target that measured it. The memory model
 returns the first beat of a read burst 100 cycles after its AR handshake, or
 later behind the beats of an earlier burst, and the write response 100 cycles
@@ -177,11 +178,11 @@ after the AW handshake once the last W beat has arrived.
 | Array unit test (`NUM_PE` 8 and 2, checker self-test) | 80 passed, 0 failed | | `make test-array` |
 | ALU unit test | 21 passed, 0 failed | | `make test-alu` |
 | Short fault campaign (120 flips over MODEXP, MODMUL, MULTIEXP, FOLD and CRT) | 121 passed, 0 failed, 8 of 8 result-changing flips caught | 99.9 % | `make test-faults` |
-| Coverage of `make test`'s top-level, array and ALU runs | lines 5,231 / 5,239 (99.8 %), branches 1,645 / 1,660 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
+| Coverage of `make test`'s top-level, array and ALU runs | lines 5,292 / 5,300 (99.8 %), branches 1,657 / 1,672 (99.1 %), 19 lines excluded, 43 of 43 cover points hit | 90 % | `make coverage` |
 | Acceptance regression, 2,000 jobs of every opcode, size, window, R² and FOLD | 2,000 of 2,000 match the model and OpenSSL (9 bands, 9 passed, 0 failed) | all | `make regress COVERAGE=0 REGRESS_JOBS=2` |
-| Proofs | 6 of 6 pass in 85 s | | `make formal` |
+| Proofs | 6 of 6 pass in 166 s | | `make formal` |
 | Mutants (30 rows) | 22 killed, 6 proved equivalent, 2 waived, none survived | 30 caught or proved, at most 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores shared with one unit synthesis, clean clone, empty HOME, end to end with exit 0 | lint 27 s, elab 52 s, test 680 s, coverage 29 s, `NUM_PE` 2 cases 150 s, formal 85 s, equiv 192 s, mutants 404 s, 1,619 s in all | 30 min | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores shared with one whole-design synthesis and two layouts, clean clone, empty HOME, end to end with exit 0 | lint 27 s, elab 56 s, test 746 s, coverage 26 s, `NUM_PE` 2 cases 156 s, formal 166 s, equiv 168 s, mutants 462 s, 1,807 s in all | 30 min | `bash .ci/run` |
 
 RSA-2048 CRT by phase, R² supplied, cycles from the descriptor fetch
 (`crt_target_2048` prints them):
@@ -219,20 +220,29 @@ Synthesis at the slow corner, 575 MHz (1,739 ps), data pins only
 | --- | --- | --- | --- | --- |
 | 2a92cea (before this release's changes) | 1,090,433 | 46 | −121.2 ps | element flags to the wrap's `block_reg` (−121.2, 8), to a slot's `inj_idx_reg` (−28.1, 14), to an element's parameter FIFO count (−18.4, 4), to the wrap's `slot_count_reg` (+11.5, 18), to an element's `result_row_reg` (+39.2, 1) |
 | 8baaf2c (every change of this release except the ring and fault manager copies, whose units were synthesized alone, and the tests and documents) | 1,113,491 | 46 | −281.3 ps | a slot's `res_idx_reg` to a slot's `inj_idx_reg` (−281.3, 14), to the wrap's `slot_count_reg` (−227.7, 18), to the wrap's `rd_ptr_reg` (−171.8, 8), to a B-stage macro's read enable (−144.6, 4), to a B-stage row register (−121.8, 2) |
+| b02ac42 (passes, 84 min on eight loaded cores) | 1,107,362 | 46 | +139.4 ps | the ALU's n' register to its buffer write data (+139.4, 14), a context's `q_len_reg` to its program's queue copies (+223.8, 22), the ALU's fold quotient to its product register (+230.8, 12), a program's `fetch_y_reg` to its queue copies (+231.8, 22), the ALU's `pass_reg` to its datapath (+234.8, 29) |
+
+ABC maps each module with a delay target of the period less 120 ps, the
+flops' clock-to-Q and setup time, which it does not see. Since b02ac42 the DMA
+(release path and reset gates) and the ALU's n' unit (split borrow chains)
+changed for the layout.
 
 Each unit synthesized alone with its ports constrained by
 `syn/constraints.sdc` (`make synth-unit UNIT=<unit>`), on the unit's RTL of
-this release:
+this release unless a row names a commit, all with ABC's earlier delay target
+of the whole period:
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
 | `ozp_mont_pe` (eight in the array), on 8f6c9fb | 105,707 | | +38.6 |
 | `ozp_mont_check` (two in the array) | 7,860 | | +347.2 |
-| `ozp_mont_slot` (two in the array) | 16,499 | 11 | +255.4 |
-| `ozp_mont_wrap` | 11,520 | 6 | +72.7 |
+| `ozp_mont_slot` (two in the array), on 94f7c2a | 16,507 | 11 | +240.8 |
+| `ozp_mont_wrap`, on 94f7c2a | 11,566 | 6 | +147.6 |
+| `ozp_mul64` with both widths in one module, on 2ef68a3 | 23,839 | | +96.8 |
 | `ozp_mont_array` at `NUM_PE` 2 (`SYNTH_PARAMS="NUM_PE=2" syn/synth.sh ozp_mont_array`) | 252,869 | 28 | +18.9 |
 | `ozp_aux_alu` | 39,102 | 2 | +139.9 |
 | `ozp_exp_seq`, on 1318837 | 82,722 | | +84.5 |
+| `ozp_exp_ctx` (four in the sequencer), before its last path changes of 9fcac77 | 19,139 | | +178.9 |
 | `ozp_fault_mgr`, on 1318837 | 4,799 | | +185.9 |
 | `ozp_regs` | 10,379 | | +450.2 |
 | `ozp_dma`, on 175d8c5 | 54,167 | | +93.3 |
@@ -240,13 +250,39 @@ this release:
 | `ozp_ring_mgr` | 12,457 | | +311.4 |
 
 
-Layout on ASAP7 at 575 MHz (`make pnr UNIT=<unit>`, whole units, on the RTL
-before this release's changes), slack in ps as worst / total:
+Layout on ASAP7 at 575 MHz (`make pnr`). Every unit of `ozp_pka` is its own
+design, from one `syn/pnr/config.mk` and one `syn/pnr/constraint.sdc`. Units
+past 40,000 cells go unit by unit through the flow's `BLOCKS`: their large
+sub-units are laid out first as blocks of their own, checked like any unit,
+and placed as macros in the unit's run.
 
-| Unit | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Wall time | Peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ozp_fault_mgr` | 3,814 | 475 µm² | 41.7 % | +521.8 / 0 | +2.0 / 0 | +906.3 / 0 | +27.0 / 0 | 0 | 59 min | 1.8 GB |
-| `ozp_mont_check` | 10,396 | 1,325 µm² | 42.2 % | +264.6 / 0 | +22.1 / 0 | +787.1 / 0 | +29.4 / 0 | 0 | 75 min | 3.7 GB |
+- The array runs at `NUM_PE` 2. Its multipliers (`ozp_mul64` and
+  `ozp_mul64_low`, five per element) and its two chain slots (`ozp_mont_slot`)
+  are blocks, and the array's run holds the elements' own logic, the wrap
+  FIFO and the glue (about 36,000 cells and 18 macros).
+- The DMA's read and write sides (`ozp_dma_rd`, `ozp_dma_wr`) are blocks.
+- The sequencer's four job contexts are one block (`ozp_exp_ctx`), placed
+  four times, with the context number on a port.
+- The other units (`ozp_fault_mgr`, `ozp_regs`, `ozp_opstore`,
+  `ozp_ring_mgr`, `ozp_aux_alu`) are laid out whole.
+
+The runs below were made one design at a time with the flow's make targets
+and `syn/pnr/check_reports.py`, several at once on eight cores, and not as one
+plain `make pnr`. Slack is in ps as worst / total.
+
+| Design | Commit and config | Cells | Area | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Wall time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ozp_fault_mgr` | 7848ac5 | 6,445 | 778 µm² | 40.9 % | +189.1 / 0 | +15.0 / 0 | +649.7 / 0 | +29.2 / 0 | 0 | 83 min | 2.4 GB | pass |
+| `ozp_regs` | 7848ac5 | 13,791 | 1,785 µm² | 44.7 % | +327.8 / 0 | +18.8 / 0 | +496.4 / 0 | +23.3 / 0 | 0 | 210 min | 4.3 GB | pass |
+| `ozp_mul64` block | 4dae695 | 20,436 | 2,538 µm² | 40.2 % | +270.5 / 0 | +58.7 / 0 | +757.8 / 0 | +44.1 / 0 | 0 | 129 min | 6.2 GB | pass |
+| `ozp_mul64_low` block | 4dae695 | 10,296 | 1,262 µm² | 40.3 % | +255.8 / 0 | +114.7 / 0 | +747.5 / 0 | +76.0 / 0 | 0 | 57 min | 3.7 GB | pass |
+| `ozp_mont_slot` block, `NUM_PE` 2 | 4dae695 | 26,240 (11 macros) | 6,195 µm² | 43.2 % | −35.8 / −36.9 | +65.2 / 0 | +382.7 / 0 | −5.1 / −5.3 | 0 | 181 min | 8.8 GB | fail |
+
+Runs that did not reach the end are listed in the known issues. The RTL
+changed after several of these runs (the fault context's bound adder, the
+array's result-word flags and entry pick, the element's column adds, the
+sequencer, the DMA and the ALU's n' unit), and the config was merged after
+them; no layout has been run on the last commit.
 
 ## Known issues
 
@@ -264,33 +300,56 @@ before this release's changes), slack in ps as worst / total:
 - The verification's T0 and c·R mod N run beside Garner only when the second
   slot is free, and they slow Garner's chains, so they save about 70 cycles at
   RSA-2048.
-- `make synth` misses 575 MHz. On 8baaf2c it gives 1,113,491 cells and a worst
-  slack of −281.3 ps, worse than the −121.2 ps at the start of this release's
-  work. Every failing path (124 endpoints, all in the array) runs from a
-  slot's result-word index through the chained-row arm test (`row0_can` in
-  `ozp_mont_issue`), the parameter request and the wrap's entry arbitration to
-  the row injection index, the wrap's slot counts and read pointer and the
-  B-stage read enable. The one-cycle chain shift tightened this path. The
-  element-flag source of the same path was registered in this release
-  (`res_begin_reg`); the result-word-0 term (`res_take && res_first`) still
-  enters it combinationally. The unit runs above did not show it, because they
-  cut the path at the unit ports.
 - The array misses the requirement's multipliers, two 64×64 multipliers per
   element built from pipelined 16×16 tiles (16 in the array). Each element has
-  five `ozp_mul64`, three full and two low-half, so the array has 40 at
+  five multipliers, three full (`ozp_mul64`) and two low-half
+  (`ozp_mul64_low`), so the array has 40 at
   `NUM_PE` 8 and 10 at `NUM_PE` 2. Each is a single-stage carry-save tree of
   64 partial-product rows, not a pipeline of 16×16 tiles. The quotient unit and
   the two low-half units form q_i beside the column, because with two
   multipliers the row-to-row skew would exceed D = 4 (architecture note,
-  Processing element). `make synth-unit UNIT=ozp_mont_pe` on 8f6c9fb gives
-  105,707 cells per element, 94,598 of them in the five multipliers.
-- Layout: only `ozp_fault_mgr` and `ozp_mont_check` have been taken through
-  `make pnr`, on the RTL before this release's changes. `ozp_mul64` cannot be
-  hardened through `BLOCKS` while the element uses it at two widths
-  (`PROD_W` 128 and 64 share one module name), and its inputs feed the
-  multiplier tree directly, so the SDC's input delay likely leaves too little
-  time for the block. Neither the block nor the array at `NUM_PE` 2 has been
-  laid out, and the other units have not been run.
+  Processing element). In `make synth` on b02ac42 an element has about 105,000
+  cells, most of them in the five multipliers.
+- `make pnr` fails. No plain `make pnr` has been run, and no unit has been
+  laid out on the last commit. Of the designs it lays out, `ozp_fault_mgr`,
+  `ozp_regs` and the two multiplier blocks passed on earlier commits (table
+  above). The others missed or did not finish:
+  - `ozp_mont_slot` as a block misses WC setup by 35.8 ps (an `ev_low` input
+    to the check's `ev_low_word_reg`) and BC hold by 5.1 ps. The block's clock
+    tree adds about 270 ps of insertion delay against the SDC's 60 ps minimum
+    input delay, so the hold repair puts about 390 ps of buffers on such
+    inputs ahead of about 1,100 ps of residue logic.
+  - The array's own run was taken to its power grid only. After floorplan it
+    shows −406.8 ps (total −5,089 ps) on a path that crosses the slot block
+    twice: the element's result valid through the slot's parameter select,
+    the element's parameter ready, the slot's row 0 request, the wrap and back
+    into the slot's injection read. The slot's inputs reach its outputs
+    through logic, and hardened they also carry the hold buffers above. A
+    slot with registered outputs, or a flat array run of about 53,000 cells,
+    would be needed.
+  - `ozp_opstore` was stopped in global route: WC setup −158.1 ps after
+    repair, and hold at the RAM data inputs −252.8 ps with the repair still
+    running. The clock tree reaches the `fakeram7_2048x39` clock pins about
+    912 ps after the port and the flops about 427 ps, because each leaf
+    buffer drives several RAM clock pins up to 300 µm apart on the 375 µm die.
+    Other clock tree settings (macro cluster size and diameter) were tried on
+    its placement without a better skew, and a cluster size of one crashed.
+  - `ozp_ring_mgr` (about 3,900 ports, 4,802 hold buffers after the clock
+    tree) met setup after global route (worst +224.4 ps) and was stopped in
+    detailed route with 5,688 violations after its initial pass, to free memory
+    for other runs.
+  - The sequencer's context block failed global route on congestion (GRT-0232)
+    at 35 % utilisation after its timing repair; the sequencer's own run was
+    not started.
+  - `ozp_aux_alu` met setup after global route (worst +1.2 ps at WC) and was
+    stopped twice in detailed route when the machine ran out of memory. The
+    DMA's blocks met setup after global route (`ozp_dma_rd` +29.7 ps,
+    `ozp_dma_wr` +174.1 ps) and were stopped in the first pass of detailed
+    route, at about 9 and 10 GB each, to free memory. The DMA's own run was
+    not started.
+  - The array's synthesis drops the parameter overrides on block instances,
+    and nothing checks that the slot block's parameters in `config.mk`
+    (`NUM_PE` 2, `PE_W` 1, `PRM_W` 75) still match its instances.
 - The gate-level check ran on the `NUM_PE` 2 netlist of the RTL before this
   release's changes, and uses 32-bit CRT halves, below the 64-bit minimum of
   the top-level CRT cases.
@@ -377,7 +436,13 @@ before this release's changes), slack in ps as worst / total:
   and LEF do not state them.
 - Files over the split point of about 600 lines of logic: `ozp_mont_slot.v`,
   `ozp_exp_crt.v`, `ozp_exp_ctx.v` and `ozp_exp_prog.v`.
-- `make test-top TOP_SET=full` as a whole, the fault campaigns, `make gate`
-  and `make pnr` have not been run on this commit.
-- `.ci/run` has not been timed on two cores. It took 1,619 s on eight, beside a
-  unit synthesis.
+- `make test-top TOP_SET=full` as a whole, `make regress`, the fault
+  campaigns, `make gate` and `make pnr` have not been run on this commit.
+- The flip campaigns flip a slot's `res_idx_reg` but not the `res_first_reg`
+  kept beside it, so a flip that changes whether the index is zero now
+  leaves the flag stale until the next result word.
+- `.ci/run` has not been timed on two cores. It took 1,807 s on eight, beside a
+  whole-design synthesis and, for part of it, two layouts.
+- `timing_fold_modmul` names two different cases, one in `ci.list` (seed
+  bittern) and one in `full.list` (seed godwit), so `TOP_SET=full` runs both
+  twice and keeps one time for the two.
