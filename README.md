@@ -221,11 +221,12 @@ Synthesis at the slow corner, 575 MHz (1,739 ps), data pins only
 | 2a92cea (before this release's changes) | 1,090,433 | 46 | −121.2 ps | element flags to the wrap's `block_reg` (−121.2, 8), to a slot's `inj_idx_reg` (−28.1, 14), to an element's parameter FIFO count (−18.4, 4), to the wrap's `slot_count_reg` (+11.5, 18), to an element's `result_row_reg` (+39.2, 1) |
 | 8baaf2c (every change of this release except the ring and fault manager copies, whose units were synthesized alone, and the tests and documents) | 1,113,491 | 46 | −281.3 ps | a slot's `res_idx_reg` to a slot's `inj_idx_reg` (−281.3, 14), to the wrap's `slot_count_reg` (−227.7, 18), to the wrap's `rd_ptr_reg` (−171.8, 8), to a B-stage macro's read enable (−144.6, 4), to a B-stage row register (−121.8, 2) |
 | b02ac42 (passes, 84 min on eight loaded cores) | 1,107,362 | 46 | +139.4 ps | the ALU's n' register to its buffer write data (+139.4, 14), a context's `q_len_reg` to its program's queue copies (+223.8, 22), the ALU's fold quotient to its product register (+230.8, 12), a program's `fetch_y_reg` to its queue copies (+231.8, 22), the ALU's `pass_reg` to its datapath (+234.8, 29) |
+| 3e52176 (passes, 49 min on eight shared cores) | 1,110,221 | 46 | +218.9 ps | a context's `q_len_reg` to its program's queue copies (+218.9, 22, and +230.5, 24), the ALU's fold quotient to its product register (+230.8, 10), a program's `fetch_y_reg` to its queue copies (+231.8, 22), the ALU's `pass_reg` to its datapath (+234.8, 29) |
 
 ABC maps each module with a delay target of the period less 120 ps, the
-flops' clock-to-Q and setup time, which it does not see. Since b02ac42 the DMA
-(release path and reset gates) and the ALU's n' unit (split borrow chains)
-changed for the layout.
+flops' clock-to-Q and setup time, which it does not see. Between b02ac42 and
+3e52176 the DMA (release path and reset gates) and the ALU's n' unit (split
+borrow chains) changed for the layout.
 
 Each unit synthesized alone with its ports constrained by
 `syn/constraints.sdc` (`make synth-unit UNIT=<unit>`), on the unit's RTL of
